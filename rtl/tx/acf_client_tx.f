@@ -1,0 +1,4 @@
+rtl/pkg/acf_pkg.sv
+rtl/tx/acf_chan_fifo.sv
+rtl/tx/acf_tx_gearbox.sv
+rtl/tx/acf_client_tx.sv
