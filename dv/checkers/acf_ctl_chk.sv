@@ -1,0 +1,228 @@
+// Monitor and control checker
+
+module acf_ctl_chk
+  import acf_pkg::*;
+  import acf_ctl_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic         [   APB_ADDR_W-1:0] paddr,
+    input logic                             psel,
+    input logic                             penable,
+    input logic                             pwrite,
+    input logic         [   APB_DATA_W-1:0] prdata,
+    input logic                             pready,
+    input logic                             pslverr,
+    input logic                             irq,
+    input logic         [        IRQ_W-1:0] irq_status,
+    input logic         [        IRQ_W-1:0] irq_mask,
+    input logic                             ctl_tx_srst,
+    input logic                             ctl_rx_srst,
+    input logic                             client_ctl_frame_end,
+    input tx_mode_t                         ctl_client_mode,
+    input logic                             ctl_line_prbs_gen_en,
+    input logic                             ctl_line_err_ratio_en,
+    input logic         [    ERR_GAP_W-1:0] ctl_line_err_gap,
+    input logic                             ctl_line_err_burst_en,
+    input logic         [  BURST_POS_W-1:0] ctl_line_burst_pos,
+    input logic         [  BURST_POS_W-1:0] ctl_line_burst_len,
+    input logic         [   WORD_IDX_W-1:0] ctl_line_burst_word,
+    input logic                             ctl_line_loopback,
+    input align_state_e                     align_ctl_state,
+    input logic                             align_ctl_in_frame,
+    input logic                             deframer_ctl_frame_start,
+    input logic                             deframer_ctl_lomf,
+    input logic         [ALIGN_FIELD_W-1:0] ctl_align_limit,
+    input logic         [ALIGN_FIELD_W-1:0] ctl_align_n_lock,
+    input logic         [ALIGN_FIELD_W-1:0] ctl_align_n_loss,
+    input logic         [          W_W-1:0] ctl_core_w,
+    input logic                             ctl_window_fec_bypass,
+    input logic                             ctl_deframer_fec_bypass,
+    input logic                             ctl_line_prbs_chk_en,
+    input logic                             ctl_client_loopback,
+    input logic                             ctl_framer_bdi,
+    input logic         [     OH_BEI_W-1:0] ctl_framer_bei
+);
+
+  logic                          access;
+  logic                          tx_boundary;
+  logic                          rx_boundary;
+  logic                          rx_out_of_frame;
+  logic                          bdi_cause;
+  logic                          seq_step;
+  logic                          ann_counting;
+  logic                          ann_ending;
+  logic [            CHAN_W-1:0] cur_chan;
+  logic                          ann_valid;
+  logic [            CHAN_W-1:0] ann_chan;
+  logic [        ANN_LEFT_W-1:0] ann_left;
+  logic [$bits(tx_shadow_t)-1:0] tx_outputs;
+  logic [$bits(rx_shadow_t)-1:0] rx_outputs;
+
+  assign access = psel & penable;
+  assign tx_boundary = client_ctl_frame_end | ctl_tx_srst;
+  assign rx_boundary = deframer_ctl_frame_start | ~align_ctl_in_frame | ctl_rx_srst;
+  assign rx_out_of_frame = (align_ctl_state == ALIGN_HUNT) | (align_ctl_state == ALIGN_PRESYNC);
+  assign bdi_cause = rx_out_of_frame | deframer_ctl_lomf | ctl_rx_srst;
+  assign cur_chan = ctl_client_mode.cur_chan;
+  assign ann_valid = ctl_client_mode.ann_valid;
+  assign ann_chan = ctl_client_mode.ann_chan;
+  assign ann_left = ctl_client_mode.ann_left;
+
+  assign seq_step = client_ctl_frame_end & ~ctl_tx_srst;
+  assign ann_counting = seq_step & ann_valid & (ann_left > ANN_LEFT_W'(1));
+  assign ann_ending = seq_step & ann_valid & (ann_left == ANN_LEFT_W'(1));
+
+  assign tx_outputs = {
+    ctl_client_mode.fec_bypass,
+    ctl_line_prbs_gen_en,
+    ctl_line_loopback,
+    ctl_line_err_ratio_en,
+    ctl_line_err_burst_en,
+    ctl_line_err_gap,
+    ctl_line_burst_pos,
+    ctl_line_burst_len,
+    ctl_line_burst_word
+  };
+
+  assign rx_outputs = {
+    ctl_align_limit,
+    ctl_align_n_lock,
+    ctl_align_n_loss,
+    ctl_core_w,
+    ctl_window_fec_bypass,
+    ctl_line_prbs_chk_en,
+    ctl_client_loopback
+  };
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  /* verilator lint_off SYNCASYNCNET */
+  // The checker samples the asynchronous reset to disable its properties.
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Master side of APB4, relied on by the registered address decode
+  a_apb_enable_after_setup :
+  assert property (access |-> $past(psel && !penable));
+
+  a_apb_request_stable :
+  assert property (access |-> $stable(paddr) && $stable(pwrite));
+
+  // Slave side of APB4
+  a_apb_ready :
+  assert property (pready);
+
+  a_apb_error_in_access :
+  assert property (pslverr |-> access);
+
+  a_apb_error_unmapped :
+  assert property (access |-> pslverr == !reg_mapped(paddr));
+
+  a_apb_read_data_idle :
+  assert property (!(access && !pwrite && !pslverr) |-> prdata == '0);
+
+  // Interrupt request
+  a_irq_level :
+  assert property (irq == ((irq_status & irq_mask) != '0));
+
+  // Announcement sequence
+  a_ann_start :
+  assert property ($rose(ann_valid) |-> $past(seq_step) && ann_left == ANN_LEFT_W'(ANN_FRAMES));
+
+  a_ann_count :
+  assert property (ann_counting |=> ann_left == $past(ann_left) - ANN_LEFT_W'(1));
+
+  a_ann_hold :
+  assert property (ann_counting |=> ann_valid && $stable(ann_chan) && $stable(cur_chan));
+
+  a_ann_switch :
+  assert property (ann_ending |=> !ann_valid && cur_chan == $past(ann_chan));
+
+  a_ann_fields :
+  assert property (ann_valid |-> ann_left != '0 && ann_chan != CHAN_RSVD && ann_chan != cur_chan);
+
+  a_ann_idle :
+  assert property (!ann_valid |-> ann_left == '0);
+
+  a_cur_chan_legal :
+  assert property (cur_chan != CHAN_RSVD);
+
+  a_cur_chan_at_boundary :
+  assert property (!$stable(cur_chan) |-> $past(tx_boundary));
+
+  a_mode_at_boundary :
+  assert property (!$stable(ctl_client_mode) |-> $past(tx_boundary));
+
+  // Shadow timing and limits
+  a_tx_shadow_at_boundary :
+  assert property (!$stable(tx_outputs) |-> $past(tx_boundary));
+
+  a_rx_shadow_at_boundary :
+  assert property (!$stable(rx_outputs) |-> $past(rx_boundary));
+
+  a_rx_w_range :
+  assert property (ctl_core_w >= W_W'(W_MIN) && ctl_core_w <= W_W'(W_MAX));
+
+  a_rx_limit_range :
+  assert property (ctl_align_limit <= ALIGN_FIELD_W'(ALIGN_LIMIT_MAX));
+
+  a_rx_counts_nonzero :
+  assert property (ctl_align_n_lock != '0 && ctl_align_n_loss != '0);
+
+  a_tx_gap_range :
+  assert property (ctl_line_err_gap >= ERR_GAP_W'(ERR_GAP_MIN));
+
+  a_rx_bypass_pair :
+  assert property (ctl_window_fec_bypass == ctl_deframer_fec_bypass);
+
+  // Backward indications
+  a_framer_bdi :
+  assert property (##1 ctl_framer_bdi == $past(bdi_cause));
+
+  a_framer_bei_out_of_frame :
+  assert property (!align_ctl_in_frame || ctl_rx_srst |=> ctl_framer_bei == '0);
+
+endmodule
+
+bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .irq_status(u_irq.irq_status),
+    .irq_mask(u_irq.irq_mask),
+    .ctl_tx_srst(ctl_tx_srst),
+    .ctl_rx_srst(ctl_rx_srst),
+    .client_ctl_frame_end(client_ctl_frame_end),
+    .ctl_client_mode(ctl_client_mode),
+    .ctl_line_prbs_gen_en(ctl_line_prbs_gen_en),
+    .ctl_line_err_ratio_en(ctl_line_err_ratio_en),
+    .ctl_line_err_gap(ctl_line_err_gap),
+    .ctl_line_err_burst_en(ctl_line_err_burst_en),
+    .ctl_line_burst_pos(ctl_line_burst_pos),
+    .ctl_line_burst_len(ctl_line_burst_len),
+    .ctl_line_burst_word(ctl_line_burst_word),
+    .ctl_line_loopback(ctl_line_loopback),
+    .align_ctl_state(align_ctl_state),
+    .align_ctl_in_frame(align_ctl_in_frame),
+    .deframer_ctl_frame_start(deframer_ctl_frame_start),
+    .deframer_ctl_lomf(deframer_ctl_lomf),
+    .ctl_align_limit(ctl_align_limit),
+    .ctl_align_n_lock(ctl_align_n_lock),
+    .ctl_align_n_loss(ctl_align_n_loss),
+    .ctl_core_w(ctl_core_w),
+    .ctl_window_fec_bypass(ctl_window_fec_bypass),
+    .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
+    .ctl_line_prbs_chk_en(ctl_line_prbs_chk_en),
+    .ctl_client_loopback(ctl_client_loopback),
+    .ctl_framer_bdi(ctl_framer_bdi),
+    .ctl_framer_bei(ctl_framer_bei)
+);

@@ -1,0 +1,154 @@
+/* Arcata-FEC register map */
+
+#ifndef ACF_REGS_H
+#define ACF_REGS_H
+
+/* Register offsets */
+#define ACF_ID_OFFSET          0x000u
+#define ACF_CTRL_OFFSET        0x004u
+#define ACF_TX_CFG_OFFSET      0x008u
+#define ACF_RX_CFG_OFFSET      0x00Cu
+#define ACF_ALIGN_CFG_OFFSET   0x010u
+#define ACF_LINE_CFG_OFFSET    0x014u
+#define ACF_ERR_GAP_OFFSET     0x018u
+#define ACF_ERR_BURST_OFFSET   0x01Cu
+#define ACF_IRQ_STATUS_OFFSET  0x020u
+#define ACF_IRQ_MASK_OFFSET    0x024u
+#define ACF_STATUS_OFFSET      0x028u
+#define ACF_CORR_ONES_OFFSET   0x030u
+#define ACF_CORR_ZEROS_OFFSET  0x034u
+#define ACF_UNCORR_OFFSET      0x038u
+#define ACF_DEFERRED_OFFSET    0x03Cu
+#define ACF_PRE_FEC_OFFSET     0x040u
+#define ACF_LOF_EVENTS_OFFSET  0x044u
+#define ACF_GCC_DROP_OFFSET    0x048u
+#define ACF_BEI_ACC_OFFSET     0x04Cu
+#define ACF_PRBS_ERR_OFFSET    0x050u
+#define ACF_RX_FRAMES_OFFSET   0x054u
+#define ACF_UNDERRUN_OFFSET(c) (0x060u + 4u * (c))
+#define ACF_TX_DROP_OFFSET(c)  (0x070u + 4u * (c))
+
+/* Reset values */
+#define ACF_ID_VALUE           0x41434631u
+#define ACF_CTRL_RESET         0x00000000u
+#define ACF_TX_CFG_RESET       0x00000000u
+#define ACF_RX_CFG_RESET       0x00000006u
+#define ACF_ALIGN_CFG_RESET    0x00040208u
+#define ACF_LINE_CFG_RESET     0x00000000u
+#define ACF_ERR_GAP_RESET      0x00000064u
+#define ACF_ERR_BURST_RESET    0x00000000u
+#define ACF_IRQ_STATUS_RESET   0x00000000u
+#define ACF_IRQ_MASK_RESET     0x00000000u
+
+/* CTRL */
+#define ACF_CTRL_TX_SRST_SHIFT 0u
+#define ACF_CTRL_TX_SRST_MASK  0x00000001u
+#define ACF_CTRL_RX_SRST_SHIFT 1u
+#define ACF_CTRL_RX_SRST_MASK  0x00000002u
+
+/* TX_CFG */
+#define ACF_TX_CFG_CHAN_SHIFT       0u
+#define ACF_TX_CFG_CHAN_MASK        0x00000003u
+#define ACF_TX_CFG_FEC_BYPASS_SHIFT 2u
+#define ACF_TX_CFG_FEC_BYPASS_MASK  0x00000004u
+
+/* Channelization values of TX_CFG.CHAN and STATUS.RX_CHAN, TX_CHAN */
+#define ACF_CHAN_1X400G 0u
+#define ACF_CHAN_2X200G 1u
+#define ACF_CHAN_4X100G 2u
+
+/* RX_CFG */
+#define ACF_RX_CFG_W_SHIFT          0u
+#define ACF_RX_CFG_W_MASK           0x00000007u
+#define ACF_RX_CFG_FEC_BYPASS_SHIFT 3u
+#define ACF_RX_CFG_FEC_BYPASS_MASK  0x00000008u
+#define ACF_RX_CFG_W_MIN            2u
+#define ACF_RX_CFG_W_MAX            6u
+
+/* ALIGN_CFG */
+#define ACF_ALIGN_CFG_T_SHIFT       0u
+#define ACF_ALIGN_CFG_T_MASK        0x0000000Fu
+#define ACF_ALIGN_CFG_N_LOCK_SHIFT  8u
+#define ACF_ALIGN_CFG_N_LOCK_MASK   0x00000F00u
+#define ACF_ALIGN_CFG_N_LOSS_SHIFT  16u
+#define ACF_ALIGN_CFG_N_LOSS_MASK   0x000F0000u
+#define ACF_ALIGN_CFG_T_MAX         8u
+
+/* LINE_CFG */
+#define ACF_LINE_CFG_PRBS_GEN_EN_SHIFT     0u
+#define ACF_LINE_CFG_PRBS_GEN_EN_MASK      0x00000001u
+#define ACF_LINE_CFG_PRBS_CHK_EN_SHIFT     1u
+#define ACF_LINE_CFG_PRBS_CHK_EN_MASK      0x00000002u
+#define ACF_LINE_CFG_LINE_LOOPBACK_SHIFT   2u
+#define ACF_LINE_CFG_LINE_LOOPBACK_MASK    0x00000004u
+#define ACF_LINE_CFG_CLIENT_LOOPBACK_SHIFT 3u
+#define ACF_LINE_CFG_CLIENT_LOOPBACK_MASK  0x00000008u
+#define ACF_LINE_CFG_ERR_RATIO_EN_SHIFT    4u
+#define ACF_LINE_CFG_ERR_RATIO_EN_MASK     0x00000010u
+#define ACF_LINE_CFG_ERR_BURST_EN_SHIFT    5u
+#define ACF_LINE_CFG_ERR_BURST_EN_MASK     0x00000020u
+
+/* ERR_GAP */
+#define ACF_ERR_GAP_G_SHIFT 0u
+#define ACF_ERR_GAP_G_MASK  0x0000FFFFu
+#define ACF_ERR_GAP_G_MIN   100u
+
+/* ERR_BURST */
+#define ACF_ERR_BURST_POS_SHIFT  0u
+#define ACF_ERR_BURST_POS_MASK   0x000007FFu
+#define ACF_ERR_BURST_LEN_SHIFT  12u
+#define ACF_ERR_BURST_LEN_MASK   0x007FF000u
+#define ACF_ERR_BURST_WORD_SHIFT 23u
+#define ACF_ERR_BURST_WORD_MASK  0xFF800000u
+
+/* IRQ_STATUS and IRQ_MASK bits */
+#define ACF_IRQ_UNCORR_BIT        0u
+#define ACF_IRQ_DEFER_BIT         1u
+#define ACF_IRQ_UNDERRUN_BIT      2u
+#define ACF_IRQ_TX_DROP_BIT       3u
+#define ACF_IRQ_GCC_DROP_BIT      4u
+#define ACF_IRQ_LOF_BIT           5u
+#define ACF_IRQ_LOMF_BIT          6u
+#define ACF_IRQ_BDI_BIT           7u
+#define ACF_IRQ_BEI_BIT           8u
+#define ACF_IRQ_MODE_MISMATCH_BIT 9u
+#define ACF_IRQ_PRBS_ERR_BIT      10u
+#define ACF_IRQ_ALL_MASK          0x000007FFu
+
+/* STATUS */
+#define ACF_STATUS_ALIGN_STATE_SHIFT   0u
+#define ACF_STATUS_ALIGN_STATE_MASK    0x00000003u
+#define ACF_STATUS_IN_FRAME_SHIFT      2u
+#define ACF_STATUS_IN_FRAME_MASK       0x00000004u
+#define ACF_STATUS_LOF_SHIFT           3u
+#define ACF_STATUS_LOF_MASK            0x00000008u
+#define ACF_STATUS_LOMF_SHIFT          4u
+#define ACF_STATUS_LOMF_MASK           0x00000010u
+#define ACF_STATUS_RX_BDI_SHIFT        5u
+#define ACF_STATUS_RX_BDI_MASK         0x00000020u
+#define ACF_STATUS_MODE_MISMATCH_SHIFT 6u
+#define ACF_STATUS_MODE_MISMATCH_MASK  0x00000040u
+#define ACF_STATUS_W_IN_USE_SHIFT      7u
+#define ACF_STATUS_W_IN_USE_MASK       0x00000380u
+#define ACF_STATUS_RX_CHAN_SHIFT       10u
+#define ACF_STATUS_RX_CHAN_MASK        0x00000C00u
+#define ACF_STATUS_TX_CHAN_SHIFT       12u
+#define ACF_STATUS_TX_CHAN_MASK        0x00003000u
+#define ACF_STATUS_TX_ANNOUNCING_SHIFT 14u
+#define ACF_STATUS_TX_ANNOUNCING_MASK  0x00004000u
+#define ACF_STATUS_OUT_ADJUSTING_SHIFT 15u
+#define ACF_STATUS_OUT_ADJUSTING_MASK  0x00008000u
+
+/* Aligner states in STATUS.ALIGN_STATE */
+#define ACF_ALIGN_HUNT    0u
+#define ACF_ALIGN_PRESYNC 1u
+#define ACF_ALIGN_SYNC    2u
+#define ACF_ALIGN_LOSS    3u
+
+/* Counters saturate at this value */
+#define ACF_COUNTER_MAX 0xFFFFFFFFu
+
+/* Output frames per PRE_FEC run */
+#define ACF_PRE_FEC_RUN_FRAMES 64u
+
+#endif /* ACF_REGS_H */
