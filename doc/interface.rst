@@ -407,6 +407,12 @@ candidate is accepted when its Hamming distance to the marker is at most T.
      - N_LOSS bad markers in a row
      - Hunt, loss of frame
 
+With N_LOSS of one, a bad marker in sync returns to hunt at once and declares
+loss of frame. Only the lowest candidate offset of a window is checked, so a
+window whose lowest candidate fails gives no hit. The aligner latency, from
+the cycle in which ``rx_line_data`` carries the first bit of a row pair to the
+cycle in which the aligned row pair leaves the aligner, is 5 cycles.
+
 The receiver is in frame in sync and loss. Loss of frame is the state hunt or
 presync after the receiver was in frame. The first block after the aligner
 enters sync only primes the decoder and is never output. Output starts with
@@ -512,7 +518,7 @@ effect in the next cycle.
      - RW
      - RX
      - 0x0004_0208
-     - 3:0 T (above 8 taken as 8), 11:8 N_LOCK, 19:16 N_LOSS (zero taken as one)
+     - 3:0 T (above 8 taken as 8), 11:8 N_LOCK (below 2 taken as 2), 19:16 N_LOSS (zero taken as one)
    * - 0x014
      - LINE_CFG
      - RW

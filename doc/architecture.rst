@@ -1,0 +1,761 @@
+=======================
+Arcata-FEC architecture
+=======================
+
+Receive decoding core
+=====================
+
+The decoding core corrects the aligned receive stream with an iterative
+staircase decoder over a window of W blocks, W from 2 to 6. The syndrome
+generator gives it the 34-bit syndrome of every codeword of each arriving set,
+so decoding never reads block data. Sixteen decoder lanes read syndromes from
+the set memories and return up to three flips each. An applied flip is written
+back into the lane's own syndrome, queued for the syndrome of the crossing
+codeword and queued for the flip map. The raw blocks wait in a delay line, and
+the output XORs the flip map into them.
+
+The core is ``acf_dec_core``, which contains three units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Contents
+   * - ``acf_iter_sched``
+     - Epoch and slot counters, adoption of W, window bookkeeping, the set
+       decoded by each slot, block open state, the retire list and the due
+       cycle of each output block
+   * - ``acf_upd_path``
+     - Seven set memories, generator buffers, the lane read mux, 16
+       ``acf_dec_lane`` instances, acceptance, forward and backward syndrome
+       queues and the retire scanner
+   * - ``acf_window_mem``
+     - Delay line, flip map with its queues, block table, output sequencer,
+       output merge and the corrected ones and zeros counts
+
+This chapter fixes the decoding schedule to the cycle. The reference model
+implements it as written, and the RTL must match the model in every corrected
+bit, deferred lane, uncorrectable count, ``m_client_tuser`` and output cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 16 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and asynchronous reset, active low
+   * - ``rx_srst``
+     - in
+     - 1
+     - Receive soft reset, flushes the core while high
+   * - ``align_window_pair``
+     - in
+     - ``line_word_t``
+     - Aligned row pair from the aligner, the same signal as
+       ``align_gen_pair``
+   * - ``align_window_primer``
+     - in
+     - 1
+     - The same signal as ``align_gen_primer``
+   * - ``gen_upd_write``
+     - in
+     - ``gen_write_t``
+     - Syndromes of words 2k and 2k+1 of the forming set
+   * - ``ctl_core_w``
+     - in
+     - 3
+     - W shadow, 2..6
+   * - ``ctl_window_fec_bypass``
+     - in
+     - 1
+     - Receive FEC bypass shadow
+   * - ``window_deframer_word``
+     - out
+     - ``rx_word_t``
+     - First row pair of the cycle
+   * - ``window_deframer_next_word``
+     - out
+     - ``rx_word_t``
+     - Second row pair of the cycle during a catch-up, the row pair after
+       the first in the same frame, valid only together with the first
+   * - ``window_ctl_corr_ones``, ``window_ctl_corr_zeros``
+     - out
+     - 12 each
+     - Corrected ones and zeros in the row pairs output this cycle
+   * - ``window_ctl_adjusting``
+     - out
+     - 1
+     - STATUS.OUT_ADJUSTING
+   * - ``core_ctl_uncorr_valid``, ``core_ctl_uncorr_count``
+     - out
+     - 1, 11
+     - Uncorrectable count of a frame, once per output frame
+   * - ``core_ctl_deferred``
+     - out
+     - 5
+     - Lanes deferred in the last acceptance cycle, 0..16
+   * - ``core_ctl_w_in_use``
+     - out
+     - 3
+     - Effective window w of the running epoch, 0 while idle
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``EPOCH_CYCLES``
+     - 320
+     - Length of an epoch
+   * - ``EPOCH_LEAD``
+     - 7
+     - Epoch m starts this many cycles before the last generator write of
+       set m-1
+   * - ``SLOT_CYCLES``
+     - 53
+     - Length of a slot, 40 issue cycles and 13 commit cycles
+   * - ``LANE_LAT``
+     - 7
+     - Lane latency (``acf_pkg``)
+   * - ``ACCEPT_DELAY``
+     - 8
+     - Issue cycle to acceptance cycle
+   * - ``SYN_Q_DEPTH``
+     - 4
+     - Entries per syndrome queue
+   * - ``FM_Q_DEPTH``
+     - 4
+     - Entries per flip-map queue
+   * - ``SCAN_OFFSET``
+     - 52
+     - First retire scan, cycles after the epoch start
+   * - ``DUE_OFFSET``
+     - 48
+     - Due cycle of a block, cycles after the start of the epoch that closes
+       it
+   * - ``WIN_OUT_LAT``
+     - 6
+     - Row-pair read cycle to ``window_deframer_word``
+   * - ``CATCHUP_PAIRS``
+     - 18
+     - Row-pair pairs per frame in a catch-up, so cycles gained per frame
+   * - ``GEN_LAT``
+     - 3
+     - ``align_gen_pair`` to ``gen_upd_write``
+   * - ``ALIGN_LAT``
+     - 5
+     - ``rx_line_data`` to ``align_gen_pair``, the line stage's input
+       register and 4 cycles in the aligner
+
+Numbering
+---------
+
+Blocks, sets, codeword positions and the contribution S(i) are those of the
+interface specification, section Component code. After each lock the core
+numbers blocks from the primer block B_0, so set 1 (column half B_0, row half
+B_1) is the first set it stores and B_1 is the first block it outputs. Set t
+lives in set memory t mod 7 and block t in flip-map block slot t mod 7.
+
+g_t(k) is the cycle in which ``gen_upd_write`` carries pair k of set t, and
+G_t = g_t(319). The input has no gaps while in frame, so
+g_t(k) = G_t - 319 + k and G_(t+1) = G_t + 320.
+
+Epochs and slots
+----------------
+
+Epoch m starts in cycle E_m = G_(m-1) - 7 and lasts 320 cycles. The generator
+therefore writes pairs 312..319 of set m-1 in cycles E_m .. E_m + 7 and pair k
+of set m in cycle E_m + 8 + k. The core is idle after reset, while ``rx_srst``
+is high and after a flush. The aligner and the generator restart with a
+primer block after every flush, so the first generator write in idle is pair 0
+of set 1. That write starts the core, and epoch 2 begins 312 cycles after it.
+Epoch 1 is the part before epoch 2 and has no slots.
+
+In cycle E_m the core takes W_m from ``ctl_core_w`` and keeps it for the
+epoch. The effective window is
+
+.. code-block:: text
+
+   w_1 = 1
+   w_m = min(W_m, w_(m-1) + 1)        for m >= 2
+   a_m = m - w_m + 1                  oldest window set
+
+The window sets of epoch m are a_m .. m-1 and set m is forming. Every stored
+set below a_m retires in epoch m. An epoch with w_m = w_(m-1) + 1 is a growth
+epoch, in which no set retires. An epoch with w_m < w_(m-1) drops
+w_(m-1) - w_m + 1 sets at once.
+
+Slot j of epoch m starts in cycle S_j = E_m + 53 j and decodes the set given
+below. Within a pass the sets go oldest first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 14 62
+
+   * - w_m
+     - Passes
+     - Slots J_m
+     - Set decoded by slot j (0 <= j < J_m)
+   * - 1
+     - 0
+     - 0
+     - none
+   * - 2
+     - 6
+     - 6
+     - a_m
+   * - 3
+     - 3
+     - 6
+     - a_m + (j mod 2)
+   * - 4
+     - 2
+     - 6
+     - a_m + (j mod 3)
+   * - 5
+     - 1
+     - 4
+     - a_m + j
+   * - 6
+     - 1
+     - 5
+     - a_m + j
+
+Issue cycle c (0..39) of slot j is cycle S_j + c, and every issue cycle of a
+slot issues. One issue cycle moves through the pipeline as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Action
+   * - S_j + c
+     - Lane l reads codeword 16c + l of the slot's set s from bank
+       (16c + l) mod 64
+   * - S_j + c + 1
+     - ``lane_in_valid`` with the syndrome
+   * - S_j + c + 8
+     - ``lane_out_valid``. This is the acceptance cycle u. Own write-backs,
+       queue pushes and merges take effect at the end of u
+   * - S_j + c + 9 onward
+     - Syndrome queues commit, one entry per queue per cycle
+
+The last acceptance of a slot is in S_j + 47. A syndrome queue holds at most 4
+entries at the start of S_j + 48 and commits one per cycle, so the last
+syndrome update of the slot is written at the end of S_j + 51. The next slot
+reads in S_j + 53, and the retire scan of slot 0 runs in E_m + 52. Slot 5
+writes its last update at the end of E_m + 316, before slot 0 of the next
+epoch reads in E_m + 320.
+
+Slot 0 of epoch m may decode set m-1 (w_m = 2). Codeword 16c + 15 of that set
+is written in cycle E_m - 305 + 8c at the latest, before its read in E_m + c
+for every c up to 39, and the first own write-back lands at the end of
+E_m + 8, after the last generator write of the set.
+
+Set memories
+------------
+
+Each of the 7 set memories holds 640 words of 34 bits in 64 banks of 10
+words, codeword i in bank i mod 64 at word i div 64, in flip-flops. Every word
+has a valid bit and a nonzero bit. A word whose valid bit is clear reads as
+zero, and every write is an XOR write:
+
+.. code-block:: text
+
+   new     = (valid ? old : 0) ^ delta
+   valid   = 1
+   nonzero = (new != 0)
+
+Freeing a memory clears all its valid and nonzero bits in one cycle. A bank
+has one read port and one write path, and the write path reads its own word
+for the XOR. In any cycle a memory has one role, and the role decides who uses
+its ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Role
+     - Read port
+     - Write path
+   * - Decoded set s of the running slot
+     - Lane reads
+     - Own write-backs
+   * - Crossing target s-1 or s+1
+     - none
+     - Syndrome queue commits
+   * - Forming set
+     - none
+     - Syndrome queue commits when it is s+1, otherwise generator words
+   * - Retiring set after slot 0
+     - none
+     - none, the scan reads the nonzero bits
+
+The forward and backward targets are different memories, so a bank never
+sees two commits in one cycle. Each bank of the forming memory has a two-entry
+FIFO for generator words. A generator word is written at once when the bank
+has no commit in that cycle and its FIFO is empty, and is appended to the FIFO
+otherwise. In every cycle without a commit the FIFO writes its oldest word. A
+bank receives one generator word every 32 cycles and commits only in
+S_j + 9 .. S_j + 51, so at most two words wait, and both are written by
+S_j + 53. The FIFO never delays a word that is read. The forming set is never
+decoded, and every word of set t is in its memory by E_(t+1) + 8, because no
+commit reaches set t between E_(t+1) - 4 and E_(t+1) + 8.
+
+Lane results
+------------
+
+Lane l of issue cycle c decodes codeword r = 16c + l of set s. A lane that
+fails, or that finds no error, changes nothing. Otherwise each flip position p
+is one bit of the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 26 16 18
+
+   * - Position
+     - Bit
+     - Crossing codeword
+     - Crossing term
+     - Queue
+   * - p < 640
+     - row p, column r of B_(s-1)
+     - codeword p of set s-1
+     - S(640 + r)
+     - backward bank p mod 64
+   * - p >= 640
+     - row r, column p - 640 of B_s
+     - codeword p - 640 of set s+1
+     - S(r)
+     - forward bank (p - 640) mod 64
+
+The flip-map word of bit (row x, column y) of block u is found as follows.
+
+.. code-block:: text
+
+   k       = x div 2                       row pair
+   b       = 640 (x mod 2) + y             bit in the row pair
+   segment = b div 256,  bit b mod 256 of the word
+   bank    = (k mod 16, (segment + k) mod 5)
+   address = 20 (u mod 7) + k div 16       0..139
+
+Block B_u is open in slot j of epoch m when u >= a_m, or when u = a_m - 1,
+j = 0 and epoch m is not a growth epoch. Each flip is handled by the state of
+its block, checked in this order:
+
+- The primer block B_0, in any slot. The flip is applied to the own syndrome
+  only, because there is no set 0 and no flip-map slot for the primer, which is
+  never output.
+- An open block. The flip is applied. It requests one syndrome queue entry
+  (queue, crossing codeword, crossing term) and one flip-map entry (bank,
+  address, mask bit).
+- A closed block. The flip is dropped. The bit is not flipped and neither
+  syndrome changes for it.
+
+An accepted lane XOR-writes into its own codeword r of set s, at the end of
+the acceptance cycle, the XOR of S(p) over its applied and primer flips. The
+part of the syndrome that belongs to dropped flips stays in place, and the
+lane's other flips still apply. A deferred lane writes nothing.
+
+Acceptance and queues
+---------------------
+
+Syndrome queues
+~~~~~~~~~~~~~~~
+
+A slot has a forward queue set (target set s+1) and a backward queue set
+(target set s-1), each of 64 queues, one per target bank, with 4 entries each.
+An entry holds a target codeword and a 34-bit delta. The queues are empty at
+the start of every slot. In every cycle in which a queue is not empty at the
+start of the cycle, it commits its head. The delta is XOR-written into the
+target word at the end of the cycle and the head leaves.
+
+Flip-map queues
+~~~~~~~~~~~~~~~
+
+Each of the 80 flip-map banks has one queue of 4 entries and at most one
+read-modify-write in flight. An entry holds an address and a 256-bit mask.
+These queues run across slots and epochs, and only a flush empties them. The
+port of bank b in cycle u goes to the first of these that applies:
+
+1. the output read, when the output reads a row pair k with
+   k mod 16 equal to the row of b in cycle u,
+2. the write of the in-flight read-modify-write, when its read was issued
+   before u. It writes ``(tag ? data : 0) ^ mask`` and sets the tag,
+3. when nothing is in flight and the queue is not empty, the read of the head.
+   The head leaves the queue (a pop) and becomes the in-flight entry.
+
+A read-modify-write therefore takes at least two cycles, and an output read
+that falls between its read and its write delays the write.
+
+Acceptance rule
+~~~~~~~~~~~~~~~
+
+A request is a pair (queue, target), where the target is the crossing codeword
+for a syndrome queue and the address for a flip-map queue. Two flips of one
+lane into the same flip-map word make one request with two mask bits. The 208
+queues (64 forward, 64 backward, 80 flip-map) are judged together in each
+acceptance cycle u.
+
+.. code-block:: text
+
+   for every queue q:
+       occ[q]  = entries in q at the start of u
+       pop[q]  = q removes its head in u
+       held[q] = targets of the entries in q at the start of u,
+                 without the head when pop[q]
+       free[q] = DEPTH - occ[q]
+
+   for lane l = 0..15:
+       req[l]  = requests of the applied flips of lane l
+                 (empty for a failed lane, a lane without flips,
+                  and flips that are dropped or go to the primer)
+       fresh[q][l] = distinct targets t with (q, t) in req[0] .. req[l]
+                     and t not in held[q]
+       accept[l] = for every q for which req[l] holds a target
+                   not in held[q]:  |fresh[q][l]| <= free[q]
+       deferred[l] = lane found flips and not accept[l]
+
+A lane is counted in ``fresh`` for the lanes above it whether it is accepted or
+not. A lane without requests is accepted. A deferred lane changes nothing, is
+counted on ``core_ctl_deferred`` in cycle u + 1 and is retried on the set's
+next decode.
+
+The accepted lanes then update the queues at the end of u.
+
+.. code-block:: text
+
+   for every queue q:
+       for every target t requested by accepted lanes:
+           v = XOR of the values (delta or mask) of those requests
+           if t in held[q]:  XOR v into the entry of t
+           else:             append a new entry (t, v)
+       new entries go in order of the lowest accepted lane that requests
+       them, then by ascending target
+       the head leaves at the end of u when pop[q]
+
+The new entries of a queue never exceed ``free[q]``, because the highest
+accepted lane that adds one counted every target added below it. A queue
+therefore never holds more than its depth, and a target is held by at most one
+queued entry (a popped or in-flight entry for it may exist as well).
+
+Queue budget
+~~~~~~~~~~~~
+
+The 13 cycles after the last issue cycle hold the set memory read (1), the
+lane (7), acceptance (1) and four commits, and leave one cycle spare, in which
+the retire scan of slot 0 runs. A flip-map queue has no drain deadline,
+because the output merge forwards what it holds, and its depth only limits
+acceptance. A burst along a row of B_s gives one syndrome entry and one or two
+flip-map entries per issue cycle, because the 16 lanes of an issue cycle cover
+16 adjacent columns.
+
+Block state and retirement
+--------------------------
+
+Block B_t closes once, at the end of cycle E_m + 47 (the last acceptance of
+slot 0) in the first epoch m with m - w_m >= t. That epoch is c(t). Since
+m - w_m never decreases, a closed block stays closed. Closing depends only on
+the epoch and never on when the block is output.
+
+In epoch m every stored set t below a_m retires. The scanner takes one set per
+cycle in ascending order, starting at E_m + 52, after slot 0's commits. It
+computes the OR and the count of the set's 640 nonzero bits, writes them as
+the flag and the uncorrectable count of block t into the block table (7
+entries in ``acf_window_mem``, block t in entry t mod 7), and frees the memory
+at the end of the cycle. Set t retires in c(t), the epoch that closes B_t. At
+most 5 sets retire in one epoch, so the scan ends by E_m + 56. The first reuse
+of a retired memory is the forming set m+1 from E_(m+1) + 8.
+
+Two cases follow from these rules.
+
+- On a decrease of W all dropped sets retire in the same epoch. Each is
+  scanned in its own cycle before its memory is reused, and each flag and count
+  stays in the block table until its block is output, so every frame with an
+  uncorrectable codeword is marked and counted.
+- During a catch-up, output lags the schedule, but B_(a_m - 1) and every older
+  block still close after slot 0 of epoch m. No later slot writes a set that
+  has been scanned, because a flip into a closed block is dropped, and no scan
+  runs before the last correction of its block, because the scan follows
+  slot 0's commits.
+
+In steady state the outgoing block B_(m-W) takes flips from slot 0 only, and
+those flips update the retiring set like any other crossing set.
+
+Window changes and loss of frame
+--------------------------------
+
+When you write RX_CFG.W, the value reaches ``ctl_core_w`` at the receive frame
+boundary given in the interface specification, section Registers, and the core
+adopts it at the next epoch start. After lock the window grows by one set per
+epoch as sets are formed, since w_m grows by at most one. The first block
+closes in epoch W + 1, so output starts after the primer and W further blocks.
+A later increase of W grows the window the same way, and the output pauses,
+because no block closes during growth. A decrease of W drops the oldest sets at
+once in the epoch that adopts it.
+
+The primer block (the first block after sync, marked by
+``align_window_primer``) primes the generator and is written to the delay
+line. Its bits are corrected only as the column half of set 1, and it is never
+output. The delay line write pointer is set to 0 at row pair 0 of the primer,
+so block t starts at row pair 320 t mod 2,048.
+
+While running, the core expects a generator write in every cycle. A cycle
+without one (loss of frame) and every cycle with ``rx_srst`` high flush the
+core. The flush clears all set memories, flip-map tags and the block table,
+drops every queue and in-flight entry, ignores lane results in flight and
+leaves the core idle. ``window_deframer_word`` is low from the cycle after the
+flush, even in the middle of a frame, and the rest of that frame is never
+output and never counted.
+
+Window memory
+-------------
+
+Delay line
+~~~~~~~~~~
+
+The delay line holds 2,048 row pairs as 1,024 entries of two row pairs, entry
+e = (row-pair index div 2) mod 1,024 in bank e mod 2 at address e div 2. Each
+bank is one ``acf_ram_sp`` of 512 x 2,560 bits. An entry is written once its
+odd row pair has arrived, through a one-entry write buffer per bank that
+writes in the first cycle the bank is not read. The output reads an entry in
+the cycle its first row pair is due and keeps the second row pair for the
+following cycle, so it reads at most one entry per cycle and each bank at most
+every other cycle. A bank takes a new entry every fourth cycle, so the write
+buffer never holds more than one. A row pair stays in the delay line at most
+1,960 + ``GEN_LAT`` cycles, less than the 2,048 cycles after which its entry
+is overwritten.
+
+Flip map
+~~~~~~~~
+
+The flip map holds one bit for every bit of 7 blocks. A row pair is five
+segments of 256 bits, and the words of the previous section fill 80 banks
+(16 rows by 5 columns) of 140 words x 256 bits, each an ``acf_ram_sp``, with
+the 11,200 tags in flip-flops. A tag that is clear makes its word read as
+zero. The tags of block slot m mod 7 are cleared at the end of cycle
+E_(m+1), before block m takes its first flip in epoch m+1 and after block
+m-7 has left the output. A flip-map entry is written at most 10 cycles after
+its push, because a bank holds at most four queued entries and one in flight
+and sees at most one output read in any 14 cycles, so nothing of block m-7 is
+pending then.
+
+Output merge
+~~~~~~~~~~~~
+
+Row pair k of a block is read in its read cycle R (see Output timing), from
+the delay line and from its five flip-map words. For each word the merge forms
+
+.. code-block:: text
+
+   flips = (tag ? ram : 0)
+         ^ (mask of the in-flight read-modify-write when its address matches)
+         ^ (mask of the queued entry for the address, if any)
+
+with the tag, the in-flight entry and the queue taken at the start of R. Every
+flip of the block has been requested by then, since the block closed before
+its due cycle. The merge forwards the in-flight entry because its write can be
+held back by this very read. The output row pair is ``raw ^ flips``, or
+``raw`` when FEC bypass is set. ``ctl_window_fec_bypass`` is sampled in the
+read cycle of row pair 0 and held for the frame.
+
+The counts are taken from the flips whatever the bypass setting. Corrected
+ones are ``popcount(raw & flips)`` and corrected zeros are
+``popcount(~raw & flips)`` over all 1,280 bits. They appear on
+``window_ctl_corr_ones`` and ``window_ctl_corr_zeros`` in the cycle the row
+pairs are on ``window_deframer_word``, summed over both row pairs in a
+catch-up cycle.
+
+Each output row pair carries ``sof`` on row pair 0, its index in ``word``, and
+in ``uncorr`` the flag of its block, taken from the block table in cycle
+R + 5. The flag is valid from row pair 0. The i-th set retired in epoch m
+(i from 0) is scanned in E_m + 52 + i, and its block is the i-th block output
+from E_m + 48 on, so row pair 0 of that block is read in E_m + 48 + 302 i or
+later. ``core_ctl_uncorr_valid`` pulses with the count in the cycle row pair
+319 of a block is on the output.
+
+Output timing
+-------------
+
+Each block B_t (t >= 1) has a due cycle N_t = E_(c(t)) + 48, the first cycle
+after slot 0 of c(t) has decided all of its flips. The output starts B_t at
+O_t and gains g_t cycles on it:
+
+.. code-block:: text
+
+   O_1 = N_1
+   O_t = max(N_t, O_(t-1) + 320 - g_(t-1))       t >= 2
+   g_t = min(18, O_t - N_t)
+
+At each frame boundary the output therefore compares its present position with
+the due cycle. A block that is due later than the end of the previous one
+waits, and the output pauses. A block that starts late is output in catch-up,
+with two row pairs in g_t of its cycles. The pairs are used in frame order from
+this list, and in each pair the first row pair completes no client word, so no
+cycle completes more than one client word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Pair
+     - First row pair k of the pair (k, k+1)
+   * - 1..2
+     - 0, 2
+   * - 3..18
+     - 18, 37, 56, 75, 94, 112, 131, 150, 169, 188, 207, 225, 244, 263, 282,
+       301
+
+Row pair k of B_t is read in cycle R_t(k) = O_t + k - n, where n is the
+number of used pairs whose second row pair is at most k. It is on
+``window_deframer_word`` (or on ``window_deframer_next_word`` when it is the
+second of a pair) in R_t(k) + 6. A frame in catch-up takes 320 - g_t cycles,
+and ``m_client_tvalid`` then stays high except in the two cycles that carry
+row pairs 0 to 3, so a full catch-up gains 18 cycles per frame.
+
+In steady state N_t = E_(t+W) + 48, and row pair k of every block leaves the
+window 320 W + 46 cycles after its generator write. The latency at the ports
+is 320 W + 46 + ``ALIGN_LAT`` + ``GEN_LAT`` + the deframer and client adapter
+latency + 2 (a client word spans up to three row pairs). The target of
+320 W + 64 holds when the aligner, the generator, the deframer and the client
+adapter together take at most 16 cycles. No term depends on data.
+
+The output never exceeds the W = 6 latency, whatever the sequence of W. By
+induction, O_t <= E_(t+6) + 48 for all t. N_t meets it because c(t) <= t + 6
+(w_m <= 6), and O_(t-1) + 320 - g_(t-1) meets it because
+O_(t-1) <= E_(t+5) + 48. Catch-up only lowers the latency of later row pairs.
+
+After a decrease from 6 to 2, the block that is due first is output at its due
+cycle, and the next 72 frames catch up (71 of 302 cycles and one of 318,
+1,280 cycles in all). The 74th frame output after the change is at the W = 2
+target. The following table gives the outcome of sequences with each change
+one epoch after the last, as latency from generator write to window output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 18 16 32
+
+   * - W sequence
+     - Highest latency
+     - Catch-up frames
+     - Pause cycles
+     - Settled latency
+   * - 6-2
+     - 1,966 (W = 6)
+     - 72
+     - 0
+     - 686 (W = 2)
+   * - 6-2-6
+     - 1,966 (W = 6)
+     - 4
+     - 72
+     - 1,966 (W = 6)
+   * - 6-5-6
+     - 1,966 (W = 6)
+     - 1
+     - 18
+     - 1,966 (W = 6)
+   * - 4-2-3
+     - 1,326 (W = 4)
+     - 18
+     - 0
+     - 1,006 (W = 3)
+   * - 2-6-2
+     - 1,006 (W = 3)
+     - 18
+     - 320
+     - 686 (W = 2)
+
+No row pair is skipped or repeated in any of them, because every block is
+output once, whole and in order. ``window_ctl_adjusting`` is high in every
+cycle of a frame output with g_t > 0, and in every cycle without an output row
+pair after the first output since lock.
+
+Invariants
+----------
+
+The bound checker of the core (``dv/checkers/acf_dec_core_chk.sv``) asserts
+these statements. You can check each of them from the ports and the state of
+the core alone.
+
+1. **Syndromes match the corrected data.** In cycle S_j + 52 of every slot,
+   for every stored set t other than the forming set, including a retiring set
+   that is not yet freed, and for every codeword r, the stored word equals the
+   syndrome of codeword r of set t computed from the corrected blocks. A
+   corrected block is the received block XOR its flips as the output merge
+   forms them (tagged word, in-flight mask, queued mask). The primer block is
+   the received block XOR the primer flips applied so far.
+2. **Every applied flip updates both codewords exactly once.** An entry leaves
+   its queue exactly once and is committed exactly once. Over a slot, the XOR
+   of the deltas committed to each codeword equals the XOR of the crossing
+   terms of the applied flips aimed at it, and each own write-back equals the
+   XOR of S(p) over the lane's applied and primer flips. Over the life of a
+   block slot, the XOR of all masks committed to each flip-map word equals the
+   applied flips in it. No commit reaches a set outside s-1 and s+1 of its
+   slot, and no write reaches a freed set before its reuse.
+3. **Output timing does not depend on data.** The valid, ``sof`` and ``word``
+   fields of both output ports follow the recurrence of Output timing,
+   computed from the lock cycle and the W_m sequence alone.
+
+Decoding core test plan
+-----------------------
+
+The cases cover the failing cases of the design review and the two cases of
+retirement above. Every case compares the output bit for bit with the
+reference model and runs with the three invariants bound, so you can rely on
+the checker to catch a broken invariant even when the output still matches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Stimulus and pass condition
+   * - Row bursts
+     - Bursts of 16, 96 and 640 bits along one row, at W = 2 and W = 6. All
+       bits are corrected and no lane is deferred.
+   * - In-flight forward
+     - At W = 2, a flip into row pair k of the outgoing block whose flip-map
+       read-modify-write reads its word one cycle before the output read of
+       row pair k, and a second one two cycles before.
+   * - Retiring set
+     - Error ratios where some frames fail. Invariant 1 holds on the retiring
+       set, and ``m_client_tuser`` and the uncorrectable count match the model.
+   * - Lock and re-lock
+     - Lock and re-lock at 1e-3 and 2e-3. The first delivered frame is the
+       second block after sync, and set 1 is decoded with its primer flips.
+   * - W sequences
+     - 6-2-6, 6-5-6, 4-2-3 and 2-6-2 with each change one epoch after the
+       last, and 6-2 alone. No word is lost or repeated, the latency never
+       exceeds the W = 6 figure, and catch-up frames, pauses and settled
+       latency match the table in Output timing.
+   * - Shrink with failures
+     - A decrease from 6 to 2 with an uncorrectable codeword in each of the
+       five sets dropped at once. Each of the five frames has
+       ``m_client_tuser`` high and its own count.
+   * - Correction during catch-up
+     - Errors placed so that slot 0 flips bits of B_(a_m - 1) in epochs of a
+       catch-up. No write reaches a freed set, and every scan follows the last
+       correction of its block.
+   * - Shared word, full queue
+     - Lanes 0 and 1 of one issue cycle aim at the same word X of a backward
+       queue that is full and does not hold X. Lane 0 cannot add an entry, so
+       lane 1 is deferred as well, and DEFERRED grows by two.
+   * - Loss of frame and reset
+     - Loss of frame and ``rx_srst`` in the middle of an output frame, then a
+       new lock. Output stops at once and restarts after W blocks.
