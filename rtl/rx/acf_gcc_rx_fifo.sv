@@ -1,0 +1,88 @@
+// Receive GCC FIFO
+
+module acf_gcc_rx_fifo
+  import acf_overhead_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  srst,
+    input  logic                  write_valid,
+    input  logic [GCC_BYTE_W-1:0] write_data,
+    output logic                  write_drop,
+    output logic                  m_gcc_tvalid,
+    output logic [GCC_BYTE_W-1:0] m_gcc_tdata,
+    input  logic                  m_gcc_tready
+);
+
+  localparam int unsigned ADDR_W = $clog2(GCC_RX_FIFO_DEPTH);
+  localparam int unsigned LEVEL_W = ADDR_W + 1;
+
+  logic [GCC_RX_FIFO_DEPTH-1:0][GCC_BYTE_W-1:0] storage_q;
+  logic [           ADDR_W-1:0]                 write_pointer_q;
+  logic [           ADDR_W-1:0]                 read_pointer_q;
+  logic [          LEVEL_W-1:0]                 stored_q;
+  logic [          LEVEL_W-1:0]                 level;
+  logic                                         full;
+  logic                                         push;
+  logic                                         take;
+  logic                                         load;
+
+  // Count the byte on m_gcc as part of the level
+  assign level = stored_q + LEVEL_W'(m_gcc_tvalid);
+  assign full = level == LEVEL_W'(GCC_RX_FIFO_DEPTH);
+
+  // A read in the same cycle does not make room for the write
+  assign push = write_valid & ~full & ~srst;
+  assign write_drop = write_valid & full & ~srst;
+
+  assign take = m_gcc_tvalid & m_gcc_tready;
+  assign load = (stored_q != '0) & (~m_gcc_tvalid | take) & ~srst;
+
+  // Store bytes
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < GCC_RX_FIFO_DEPTH; n++) begin
+      if (push && write_pointer_q == ADDR_W'(n)) begin
+        storage_q[n] <= write_data;
+      end
+    end
+  end
+
+  // Track pointers and fill
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
+      stored_q <= '0;
+    end else if (srst) begin
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
+      stored_q <= '0;
+    end else begin
+      if (push) begin
+        write_pointer_q <= write_pointer_q + 1'b1;
+      end
+      if (load) begin
+        read_pointer_q <= read_pointer_q + 1'b1;
+      end
+      stored_q <= stored_q + LEVEL_W'(push) - LEVEL_W'(load);
+    end
+  end
+
+  // Hold an offered byte through a soft reset until it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_gcc_tvalid <= 1'b0;
+    end else if (load) begin
+      m_gcc_tvalid <= 1'b1;
+    end else if (take) begin
+      m_gcc_tvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      m_gcc_tdata <= storage_q[read_pointer_q];
+    end
+  end
+
+endmodule
