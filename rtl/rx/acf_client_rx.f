@@ -1,0 +1,3 @@
+rtl/pkg/acf_pkg.sv
+rtl/rx/acf_rx_gearbox.sv
+rtl/rx/acf_client_rx.sv
