@@ -4,11 +4,6 @@ package acf_syn_gen_pkg;
 
   import acf_pkg::*;
 
-  // Cycles from align_gen_pair to gen_upd_write, read by the checker and the scheduler
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned GEN_LAT = 3;
-  /* verilator lint_on UNUSEDPARAM */
-
   typedef syn_t [ROW_W-1:0] syn_table_t;
 
   // Multiply a field element by alpha

@@ -134,7 +134,7 @@ module acf_stc_encoder
   // Pick the bank that holds columns 2k and 2k+1
   assign info_read      = ctl_q1.valid & (ctl_q1.word < WORD_IDX_W'(INFO_PAIRS));
   assign parity_read    = ctl_q1.valid & (ctl_q1.word >= WORD_IDX_W'(INFO_PAIRS));
-  assign info_pair_q1   = INFO_PAIR_W'(ctl_q1.word);
+  assign info_pair_q1   = ctl_q1.word;
   assign parity_pair_q1 = PARITY_PAIR_W'(ctl_q1.word - WORD_IDX_W'(INFO_PAIRS));
 
   always_ff @(posedge clk) begin

@@ -1,0 +1,40 @@
+rtl/pkg/acf_pkg.sv
+rtl/common/acf_overhead_pkg.sv
+rtl/ctl/acf_ctl_pkg.sv
+rtl/tx/acf_stc_encoder_pkg.sv
+rtl/rx/acf_frame_aligner_pkg.sv
+rtl/rx/acf_syn_gen_pkg.sv
+rtl/common/acf_reset_sync.sv
+rtl/common/acf_ram_sp.sv
+rtl/common/acf_clock_gate.sv
+rtl/common/acf_scrambler.sv
+rtl/ctl/acf_apb_regs.sv
+rtl/ctl/acf_shadow.sv
+rtl/ctl/acf_mode_seq.sv
+rtl/ctl/acf_counter.sv
+rtl/ctl/acf_counters.sv
+rtl/ctl/acf_pre_fec.sv
+rtl/ctl/acf_irq.sv
+rtl/ctl/acf_rx_mon.sv
+rtl/ctl/acf_ctl.sv
+rtl/tx/acf_chan_fifo.sv
+rtl/tx/acf_tx_gearbox.sv
+rtl/tx/acf_client_tx.sv
+rtl/tx/acf_gcc_tx_buffer.sv
+rtl/tx/acf_tx_framer.sv
+rtl/tx/acf_stc_row_rem.sv
+rtl/tx/acf_stc_col_bank.sv
+rtl/tx/acf_stc_encoder.sv
+rtl/line/acf_line_stage.sv
+rtl/rx/acf_marker_search.sv
+rtl/rx/acf_align_fsm.sv
+rtl/rx/acf_frame_aligner.sv
+rtl/rx/acf_syn_row.sv
+rtl/rx/acf_syn_col_bank.sv
+rtl/rx/acf_syn_gen.sv
+rtl/rx/acf_gcc_rx_fifo.sv
+rtl/rx/acf_chan_track.sv
+rtl/rx/acf_rx_deframer.sv
+rtl/rx/acf_rx_gearbox.sv
+rtl/rx/acf_client_rx.sv
+rtl/acf_top.sv

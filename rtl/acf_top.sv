@@ -1,0 +1,313 @@
+// Arcata-FEC top level
+
+module acf_top
+  import acf_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic [        11:0] paddr,
+    input  logic                psel,
+    input  logic                penable,
+    input  logic                pwrite,
+    input  logic [        31:0] pwdata,
+    input  logic [         3:0] pstrb,
+    input  logic [         2:0] pprot,
+    output logic [        31:0] prdata,
+    output logic                pready,
+    output logic                pslverr,
+    output logic                irq,
+    input  logic                s_client_tvalid,
+    output logic                s_client_tready,
+    input  logic [CLIENT_W-1:0] s_client_tdata,
+    input  logic [  CHAN_W-1:0] s_client_tdest,
+    output logic                m_client_tvalid,
+    output logic [CLIENT_W-1:0] m_client_tdata,
+    output logic [  CHAN_W-1:0] m_client_tdest,
+    output logic                m_client_tuser,
+    input  logic                s_gcc_tvalid,
+    output logic                s_gcc_tready,
+    input  logic [         7:0] s_gcc_tdata,
+    output logic                m_gcc_tvalid,
+    input  logic                m_gcc_tready,
+    output logic [         7:0] m_gcc_tdata,
+    output logic [  LINE_W-1:0] tx_line_data,
+    input  logic [  LINE_W-1:0] rx_line_data
+);
+
+  logic                               core_rst_n;
+  logic                               ctl_tx_srst;
+  logic                               ctl_rx_srst;
+
+  tx_mode_t                           ctl_client_mode;
+  tx_info_t                           client_framer_info;
+  tx_info_t                           framer_encoder_info;
+  line_word_t                         encoder_line_word;
+  logic                               client_ctl_frame_end;
+  slot_word_t                         client_rx_slot;
+  logic         [  CHANNELS-1:0]      client_ctl_underrun;
+  logic         [  CHANNELS-1:0][1:0] client_ctl_drop_count;
+  logic                               ctl_framer_bdi;
+  logic         [  OH_BEI_W-1:0]      ctl_framer_bei;
+
+  logic                               ctl_line_prbs_gen_en;
+  logic                               ctl_line_prbs_chk_en;
+  logic                               ctl_line_loopback;
+  logic                               ctl_line_err_ratio_en;
+  logic         [          15:0]      ctl_line_err_gap;
+  logic                               ctl_line_err_burst_en;
+  logic         [  CW_POS_W-1:0]      ctl_line_burst_pos;
+  logic         [  CW_POS_W-1:0]      ctl_line_burst_len;
+  logic         [WORD_IDX_W-1:0]      ctl_line_burst_word;
+  logic         [    LINE_W-1:0]      line_align_data;
+  logic         [LINE_CNT_W-1:0]      line_ctl_prbs_err;
+
+  logic         [           3:0]      ctl_align_limit;
+  logic         [           3:0]      ctl_align_n_lock;
+  logic         [           3:0]      ctl_align_n_loss;
+  line_word_t                         align_gen_pair;
+  logic                               align_gen_primer;
+  align_state_e                       align_ctl_state;
+  logic                               align_ctl_in_frame;
+  logic                               align_ctl_lof_event;
+  // The decoding core that takes these is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  gen_write_t                         gen_upd_write;
+  logic                               gen_sched_block_start;
+  logic         [       W_W-1:0]      ctl_core_w;
+  logic                               ctl_window_fec_bypass;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                               ctl_deframer_fec_bypass;
+  logic                               ctl_client_loopback;
+  rx_word_t                           window_deframer_word;
+  rx_word_t                           window_deframer_next_word;
+  logic         [          11:0]      window_ctl_corr_ones;
+  logic         [          11:0]      window_ctl_corr_zeros;
+  logic                               window_ctl_adjusting;
+  logic                               core_ctl_uncorr_valid;
+  logic         [          10:0]      core_ctl_uncorr_count;
+  logic         [           4:0]      core_ctl_deferred;
+  logic         [       W_W-1:0]      core_ctl_w_in_use;
+
+  rx_info_t                           deframer_client_info;
+  rx_info_t                           deframer_client_next_info;
+  logic         [    CHAN_W-1:0]      deframer_client_chan;
+  logic                               deframer_ctl_frame_start;
+  logic                               deframer_ctl_gcc_drop;
+  logic                               deframer_ctl_lomf;
+  logic                               deframer_ctl_rx_bdi;
+  logic                               deframer_ctl_bei_valid;
+  logic         [  OH_BEI_W-1:0]      deframer_ctl_bei;
+  logic                               deframer_ctl_mode_mismatch;
+  logic         [    CHAN_W-1:0]      deframer_ctl_chan;
+
+  // Synchronize the reset release
+  acf_reset_sync u_reset_sync (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
+  // Registers, shadows, mode sequencer and counters
+  acf_ctl u_ctl (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .ctl_tx_srst(ctl_tx_srst),
+      .ctl_rx_srst(ctl_rx_srst),
+      .client_ctl_frame_end(client_ctl_frame_end),
+      .ctl_client_mode(ctl_client_mode),
+      .ctl_line_prbs_gen_en(ctl_line_prbs_gen_en),
+      .ctl_line_err_ratio_en(ctl_line_err_ratio_en),
+      .ctl_line_err_gap(ctl_line_err_gap),
+      .ctl_line_err_burst_en(ctl_line_err_burst_en),
+      .ctl_line_burst_pos(ctl_line_burst_pos),
+      .ctl_line_burst_len(ctl_line_burst_len),
+      .ctl_line_burst_word(ctl_line_burst_word),
+      .ctl_line_loopback(ctl_line_loopback),
+      .align_ctl_state(align_ctl_state),
+      .align_ctl_in_frame(align_ctl_in_frame),
+      .align_ctl_lof_event(align_ctl_lof_event),
+      .deframer_ctl_frame_start(deframer_ctl_frame_start),
+      .deframer_ctl_gcc_drop(deframer_ctl_gcc_drop),
+      .deframer_ctl_lomf(deframer_ctl_lomf),
+      .deframer_ctl_rx_bdi(deframer_ctl_rx_bdi),
+      .deframer_ctl_bei_valid(deframer_ctl_bei_valid),
+      .deframer_ctl_bei(deframer_ctl_bei),
+      .deframer_ctl_mode_mismatch(deframer_ctl_mode_mismatch),
+      .deframer_ctl_chan(deframer_ctl_chan),
+      .ctl_align_limit(ctl_align_limit),
+      .ctl_align_n_lock(ctl_align_n_lock),
+      .ctl_align_n_loss(ctl_align_n_loss),
+      .ctl_core_w(ctl_core_w),
+      .ctl_window_fec_bypass(ctl_window_fec_bypass),
+      .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
+      .ctl_line_prbs_chk_en(ctl_line_prbs_chk_en),
+      .ctl_client_loopback(ctl_client_loopback),
+      .window_ctl_corr_ones(window_ctl_corr_ones),
+      .window_ctl_corr_zeros(window_ctl_corr_zeros),
+      .core_ctl_uncorr_valid(core_ctl_uncorr_valid),
+      .core_ctl_uncorr_count(core_ctl_uncorr_count),
+      .core_ctl_deferred(core_ctl_deferred),
+      .window_ctl_adjusting(window_ctl_adjusting),
+      .core_ctl_w_in_use(core_ctl_w_in_use),
+      .client_ctl_underrun(client_ctl_underrun),
+      .client_ctl_drop_count(client_ctl_drop_count),
+      .line_ctl_prbs_err(line_ctl_prbs_err),
+      .ctl_framer_bdi(ctl_framer_bdi),
+      .ctl_framer_bei(ctl_framer_bei)
+  );
+
+  // Transmit client adapter
+  acf_client_tx u_client_tx (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .tx_srst(ctl_tx_srst),
+      .s_client_tvalid(s_client_tvalid),
+      .s_client_tready(s_client_tready),
+      .s_client_tdata(s_client_tdata),
+      .s_client_tdest(s_client_tdest),
+      .ctl_client_mode(ctl_client_mode),
+      .client_framer_info(client_framer_info),
+      .client_ctl_frame_end(client_ctl_frame_end),
+      .client_rx_slot(client_rx_slot),
+      .client_ctl_underrun(client_ctl_underrun),
+      .client_ctl_drop_count(client_ctl_drop_count)
+  );
+
+  // Transmit framer
+  acf_tx_framer u_tx_framer (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .tx_srst(ctl_tx_srst),
+      .client_framer_info(client_framer_info),
+      .s_gcc_tvalid(s_gcc_tvalid),
+      .s_gcc_tdata(s_gcc_tdata),
+      .s_gcc_tready(s_gcc_tready),
+      .ctl_framer_bdi(ctl_framer_bdi),
+      .ctl_framer_bei(ctl_framer_bei),
+      .framer_encoder_info(framer_encoder_info)
+  );
+
+  // Staircase encoder
+  acf_stc_encoder u_stc_encoder (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .tx_srst(ctl_tx_srst),
+      .framer_encoder_info(framer_encoder_info),
+      .encoder_line_word(encoder_line_word)
+  );
+
+  // Line PRBS, error insertion and loopback
+  acf_line_stage u_line_stage (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .tx_srst(ctl_tx_srst),
+      .encoder_line_word(encoder_line_word),
+      .rx_line_data(rx_line_data),
+      .ctl_line_prbs_gen_en(ctl_line_prbs_gen_en),
+      .ctl_line_prbs_chk_en(ctl_line_prbs_chk_en),
+      .ctl_line_loopback(ctl_line_loopback),
+      .ctl_line_err_ratio_en(ctl_line_err_ratio_en),
+      .ctl_line_err_gap(ctl_line_err_gap),
+      .ctl_line_err_burst_en(ctl_line_err_burst_en),
+      .ctl_line_burst_pos(ctl_line_burst_pos),
+      .ctl_line_burst_len(ctl_line_burst_len),
+      .ctl_line_burst_word(ctl_line_burst_word),
+      .tx_line_data(tx_line_data),
+      .line_align_data(line_align_data),
+      .line_ctl_prbs_err(line_ctl_prbs_err)
+  );
+
+  // Frame aligner
+  acf_frame_aligner u_frame_aligner (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rx_srst(ctl_rx_srst),
+      .line_align_data(line_align_data),
+      .ctl_align_limit(ctl_align_limit),
+      .ctl_align_n_lock(ctl_align_n_lock),
+      .ctl_align_n_loss(ctl_align_n_loss),
+      .align_gen_pair(align_gen_pair),
+      .align_gen_primer(align_gen_primer),
+      .align_ctl_state(align_ctl_state),
+      .align_ctl_in_frame(align_ctl_in_frame),
+      .align_ctl_lof_event(align_ctl_lof_event)
+  );
+
+  // Syndrome generator
+  acf_syn_gen u_syn_gen (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rx_srst(ctl_rx_srst),
+      .align_gen_pair(align_gen_pair),
+      .align_gen_primer(align_gen_primer),
+      .gen_upd_write(gen_upd_write),
+      .gen_sched_block_start(gen_sched_block_start)
+  );
+
+  // Decoding core and window memory
+  // The core is not built yet, so the decoded receive output is absent and
+  // its statistics read zero.
+  assign window_deframer_word = '0;
+  assign window_deframer_next_word = '0;
+  assign window_ctl_corr_ones = '0;
+  assign window_ctl_corr_zeros = '0;
+  assign window_ctl_adjusting = 1'b0;
+  assign core_ctl_uncorr_valid = 1'b0;
+  assign core_ctl_uncorr_count = '0;
+  assign core_ctl_deferred = '0;
+  assign core_ctl_w_in_use = '0;
+
+  // Receive deframer
+  acf_rx_deframer u_rx_deframer (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rx_srst(ctl_rx_srst),
+      .window_deframer_word(window_deframer_word),
+      .window_deframer_next_word(window_deframer_next_word),
+      .align_deframer_in_frame(align_ctl_in_frame),
+      .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
+      .deframer_client_info(deframer_client_info),
+      .deframer_client_next_info(deframer_client_next_info),
+      .deframer_client_chan(deframer_client_chan),
+      .m_gcc_tvalid(m_gcc_tvalid),
+      .m_gcc_tdata(m_gcc_tdata),
+      .m_gcc_tready(m_gcc_tready),
+      .deframer_ctl_frame_start(deframer_ctl_frame_start),
+      .deframer_ctl_gcc_drop(deframer_ctl_gcc_drop),
+      .deframer_ctl_lomf(deframer_ctl_lomf),
+      .deframer_ctl_rx_bdi(deframer_ctl_rx_bdi),
+      .deframer_ctl_bei_valid(deframer_ctl_bei_valid),
+      .deframer_ctl_bei(deframer_ctl_bei),
+      .deframer_ctl_mode_mismatch(deframer_ctl_mode_mismatch),
+      .deframer_ctl_chan(deframer_ctl_chan)
+  );
+
+  // Receive client adapter
+  acf_client_rx u_client_rx (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rx_srst(ctl_rx_srst),
+      .deframer_client_info(deframer_client_info),
+      .deframer_client_next_info(deframer_client_next_info),
+      .deframer_client_chan(deframer_client_chan),
+      .ctl_client_loopback(ctl_client_loopback),
+      .client_rx_slot(client_rx_slot),
+      .m_client_tvalid(m_client_tvalid),
+      .m_client_tdata(m_client_tdata),
+      .m_client_tdest(m_client_tdest),
+      .m_client_tuser(m_client_tuser)
+  );
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/pkg/acf_pkg.sv
+rtl/line/acf_line_stage.sv

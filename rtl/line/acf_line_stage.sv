@@ -1,0 +1,299 @@
+// Line stage
+
+module acf_line_stage
+  import acf_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        tx_srst,
+    input  line_word_t                  encoder_line_word,
+    input  logic       [    LINE_W-1:0] rx_line_data,
+    input  logic                        ctl_line_prbs_gen_en,
+    input  logic                        ctl_line_prbs_chk_en,
+    input  logic                        ctl_line_loopback,
+    input  logic                        ctl_line_err_ratio_en,
+    input  logic       [          15:0] ctl_line_err_gap,
+    input  logic                        ctl_line_err_burst_en,
+    input  logic       [  CW_POS_W-1:0] ctl_line_burst_pos,
+    input  logic       [  CW_POS_W-1:0] ctl_line_burst_len,
+    input  logic       [WORD_IDX_W-1:0] ctl_line_burst_word,
+    output logic       [    LINE_W-1:0] tx_line_data,
+    output logic       [    LINE_W-1:0] line_align_data,
+    output logic       [LINE_CNT_W-1:0] line_ctl_prbs_err
+);
+
+  localparam int unsigned ERR_HITS = 14;
+  localparam int unsigned ERR_POS_W = 17;
+  localparam int unsigned POP_CHUNK = 64;
+  localparam int unsigned POP_CHUNKS = LINE_W / POP_CHUNK;
+  localparam int unsigned POP_CHUNK_CNT_W = $clog2(POP_CHUNK + 1);
+
+  typedef logic [LFSR_W-1:0] lfsr_mask_t;
+  typedef lfsr_mask_t [LINE_W-1:0] word_masks_t;
+
+  // Build the masks of a 1,280-bit step of x^31 + x^28 + 1
+  // Bit j of the word is the XOR of the state bits in mask j, where state bit
+  // i holds sequence bit n - 1 - i.
+  function automatic word_masks_t prbs_out_masks();
+    lfsr_mask_t seq[LINE_W + LFSR_W];
+    word_masks_t masks;
+    for (int i = 0; i < LFSR_W; i++) begin
+      seq[i] = lfsr_mask_t'(1) << (LFSR_W - 1 - i);
+    end
+    for (int n = 0; n < LINE_W; n++) begin
+      seq[n+LFSR_W] = seq[n+LFSR_W-LFSR_TAP] ^ seq[n];
+      masks[n] = seq[n+LFSR_W];
+    end
+    return masks;
+  endfunction
+
+  localparam word_masks_t PRBS_MASKS = prbs_out_masks();
+
+  // Step the generator state by one word
+  function automatic lfsr_mask_t prbs_next_state(input lfsr_mask_t state);
+    lfsr_mask_t next;
+    for (int i = 0; i < LFSR_W; i++) begin
+      next[i] = ^(state & PRBS_MASKS[LINE_W-1-i]);
+    end
+    return next;
+  endfunction
+
+  // Expand a state into one word of sequence
+  function automatic logic [LINE_W-1:0] prbs_word(input lfsr_mask_t state);
+    logic [LINE_W-1:0] word;
+    for (int j = 0; j < LINE_W; j++) begin
+      word[j] = ^(state & PRBS_MASKS[j]);
+    end
+    return word;
+  endfunction
+
+  // Frame snapshot of the transmit settings
+  logic                       cfg_prbs_gen_en;
+  logic                       cfg_loopback;
+  logic                       cfg_ratio_en;
+  logic [               15:0] cfg_gap;
+  logic                       cfg_burst_en;
+  logic [       CW_POS_W-1:0] cfg_burst_pos;
+  logic [       CW_POS_W-1:0] cfg_burst_len;
+  logic [     WORD_IDX_W-1:0] cfg_burst_word;
+  logic                       cfg_load;
+  logic                       cfg_ratio_start;
+  logic                       cfg_prbs_start;
+  logic                       eff_prbs_gen_en;
+  logic                       eff_ratio_en;
+  logic                       eff_burst_en;
+  logic [       CW_POS_W-1:0] eff_burst_pos;
+  logic [       CW_POS_W-1:0] eff_burst_len;
+  logic [     WORD_IDX_W-1:0] eff_burst_word;
+  logic [      ERR_POS_W-1:0] eff_offset;
+  logic [         LFSR_W-1:0] eff_prbs_state;
+
+  logic [      ERR_POS_W-1:0] gap_multiple    [  ERR_HITS];
+  logic [      ERR_POS_W-1:0] err_offset;
+  logic [      ERR_POS_W-1:0] err_hit_pos     [  ERR_HITS];
+  logic [      ERR_POS_W-1:0] err_next_offset;
+  logic [       ERR_HITS-1:0] err_hit;
+
+  logic [         LFSR_W-1:0] prbs_state;
+
+  logic                       tx_valid_q1;
+  logic [         LINE_W-1:0] tx_data_q1;
+  logic [       ERR_HITS-1:0] err_hit_q1;
+  logic [       CW_POS_W-1:0] err_pos_q1      [  ERR_HITS];
+  logic                       burst_hit_q1;
+  logic [       CW_POS_W-1:0] burst_start_q1;
+  logic [         CW_POS_W:0] burst_end_q1;
+  logic [         LINE_W-1:0] err_mask;
+
+  logic [         LINE_W-1:0] rx_data_q1;
+  logic [         LFSR_W-1:0] rx_history_q1;
+  logic [         LINE_W-1:0] prbs_miss_q2;
+  logic [POP_CHUNK_CNT_W-1:0] prbs_chunk_q3   [POP_CHUNKS];
+  logic                       prbs_chk_en_q1;
+  logic                       prbs_chk_en_q2;
+  logic                       prbs_chk_en_q3;
+  logic [     LINE_CNT_W-1:0] prbs_total;
+
+  // Take the settings at each word 0, or live while in reset
+  assign cfg_load = tx_srst || (encoder_line_word.valid && encoder_line_word.sof);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_prbs_gen_en <= 1'b0;
+      cfg_loopback    <= 1'b0;
+      cfg_ratio_en    <= 1'b0;
+      cfg_gap         <= 16'd100;
+      cfg_burst_en    <= 1'b0;
+      cfg_burst_pos   <= '0;
+      cfg_burst_len   <= '0;
+      cfg_burst_word  <= '0;
+    end else if (cfg_load) begin
+      cfg_prbs_gen_en <= ctl_line_prbs_gen_en;
+      cfg_loopback    <= ctl_line_loopback;
+      cfg_ratio_en    <= ctl_line_err_ratio_en;
+      cfg_gap         <= ctl_line_err_gap;
+      cfg_burst_en    <= ctl_line_err_burst_en;
+      cfg_burst_pos   <= ctl_line_burst_pos;
+      cfg_burst_len   <= ctl_line_burst_len;
+      cfg_burst_word  <= ctl_line_burst_word;
+    end
+  end
+
+  // Use the new settings for word 0 itself
+  assign eff_prbs_gen_en = cfg_load ? ctl_line_prbs_gen_en : cfg_prbs_gen_en;
+  assign eff_ratio_en = cfg_load ? ctl_line_err_ratio_en : cfg_ratio_en;
+  assign eff_burst_en = cfg_load ? ctl_line_err_burst_en : cfg_burst_en;
+  assign eff_burst_pos = cfg_load ? ctl_line_burst_pos : cfg_burst_pos;
+  assign eff_burst_len = cfg_load ? ctl_line_burst_len : cfg_burst_len;
+  assign eff_burst_word = cfg_load ? ctl_line_burst_word : cfg_burst_word;
+
+  // Restart a generator or error group count when it is switched on
+  assign cfg_prbs_start = cfg_load && ctl_line_prbs_gen_en && (!cfg_prbs_gen_en || tx_srst);
+  assign cfg_ratio_start = cfg_load && ctl_line_err_ratio_en &&
+      (!cfg_ratio_en || (ctl_line_err_gap != cfg_gap) || tx_srst);
+  assign eff_offset = cfg_ratio_start ? ERR_POS_W'(ctl_line_err_gap) - 1'b1 : err_offset;
+  assign eff_prbs_state = cfg_prbs_start ? '1 : prbs_state;
+
+  // Form multiples of the gap from the live setting
+  // The setting changes only in the cycle after the client adapter's last
+  // word, well before the line stage reaches word 0 of the next frame.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ERR_HITS; i++) begin
+      gap_multiple[i] <= ERR_POS_W'(ctl_line_err_gap) * ERR_POS_W'(i);
+    end
+  end
+
+  // Place the error bits of this word
+  always_comb begin
+    err_next_offset = eff_offset - ERR_POS_W'(LINE_W);
+    for (int i = ERR_HITS - 1; i >= 0; i--) begin
+      err_hit_pos[i] = eff_offset + gap_multiple[i];
+      err_hit[i] = err_hit_pos[i] < ERR_POS_W'(LINE_W);
+      if (!err_hit[i]) begin
+        err_next_offset = err_hit_pos[i] - ERR_POS_W'(LINE_W);
+      end
+    end
+  end
+
+  // Track the next error bit across words
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_offset <= '0;
+    end else if (encoder_line_word.valid && !tx_srst) begin
+      err_offset <= err_next_offset;
+    end
+  end
+
+  // Advance the line PRBS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prbs_state <= '1;
+    end else if (encoder_line_word.valid && eff_prbs_gen_en && !tx_srst) begin
+      prbs_state <= prbs_next_state(eff_prbs_state);
+    end
+  end
+
+  // Select the transmitted word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_valid_q1  <= 1'b0;
+      err_hit_q1   <= '0;
+      burst_hit_q1 <= 1'b0;
+    end else begin
+      tx_valid_q1 <= encoder_line_word.valid && !tx_srst;
+      err_hit_q1 <= (eff_ratio_en && encoder_line_word.valid) ? err_hit : '0;
+      burst_hit_q1 <= eff_burst_en && encoder_line_word.valid &&
+          (encoder_line_word.word == eff_burst_word);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (encoder_line_word.valid) begin
+      tx_data_q1 <= eff_prbs_gen_en ? prbs_word(eff_prbs_state) : encoder_line_word.data;
+      for (int i = 0; i < ERR_HITS; i++) begin
+        err_pos_q1[i] <= err_hit_pos[i][CW_POS_W-1:0];
+      end
+      burst_start_q1 <= eff_burst_pos;
+      burst_end_q1   <= {1'b0, eff_burst_pos} + {1'b0, eff_burst_len};
+    end
+  end
+
+  // Build the error mask
+  always_comb begin
+    logic [LINE_W-1:0] burst_from_start;
+    logic [LINE_W-1:0] burst_before_end;
+    burst_from_start = {LINE_W{1'b1}} << burst_start_q1;
+    burst_before_end = (burst_end_q1 >= (CW_POS_W + 1)'(LINE_W)) ? {LINE_W{1'b1}} :
+        ~({LINE_W{1'b1}} << burst_end_q1);
+    err_mask = burst_hit_q1 ? (burst_from_start & burst_before_end) : '0;
+    for (int i = 0; i < ERR_HITS; i++) begin
+      if (err_hit_q1[i]) begin
+        err_mask = err_mask | (LINE_W'(1) << err_pos_q1[i]);
+      end
+    end
+  end
+
+  // Register the receive word
+  always_ff @(posedge clk) begin
+    rx_data_q1 <= rx_line_data;
+    rx_history_q1 <= rx_data_q1[LINE_W-1-:LFSR_W];
+  end
+
+  assign line_align_data = rx_data_q1;
+
+  // Drive the line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_line_data <= '0;
+    end else if (cfg_loopback) begin
+      tx_line_data <= rx_data_q1;
+    end else if (tx_valid_q1) begin
+      tx_line_data <= tx_data_q1 ^ err_mask;
+    end else begin
+      tx_line_data <= '0;
+    end
+  end
+
+  // Predict each received bit from the 28th and 31st before it
+  always_ff @(posedge clk) begin
+    logic [LINE_W+LFSR_W-1:0] history;
+    history = {rx_data_q1, rx_history_q1};
+    for (int j = 0; j < LINE_W; j++) begin
+      prbs_miss_q2[j] <= history[j+LFSR_W] ^ history[j+LFSR_W-LFSR_TAP] ^ history[j];
+    end
+  end
+
+  // Count the mismatches in two steps
+  always_ff @(posedge clk) begin
+    for (int chunk = 0; chunk < POP_CHUNKS; chunk++) begin
+      prbs_chunk_q3[chunk] <=
+          POP_CHUNK_CNT_W'($countones(prbs_miss_q2[chunk*POP_CHUNK+:POP_CHUNK]));
+    end
+  end
+
+  always_comb begin
+    prbs_total = '0;
+    for (int chunk = 0; chunk < POP_CHUNKS; chunk++) begin
+      prbs_total = prbs_total + LINE_CNT_W'(prbs_chunk_q3[chunk]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prbs_chk_en_q1 <= 1'b0;
+      prbs_chk_en_q2 <= 1'b0;
+      prbs_chk_en_q3 <= 1'b0;
+      line_ctl_prbs_err <= '0;
+    end else begin
+      prbs_chk_en_q1 <= ctl_line_prbs_chk_en;
+      prbs_chk_en_q2 <= prbs_chk_en_q1;
+      prbs_chk_en_q3 <= prbs_chk_en_q2;
+      if (prbs_chk_en_q3) begin
+        line_ctl_prbs_err <= prbs_total;
+      end else begin
+        line_ctl_prbs_err <= '0;
+      end
+    end
+  end
+
+endmodule
