@@ -1,0 +1,91 @@
+#!/usr/bin/env bash
+# Build the testbenches and run the test list
+
+set -u
+cd "$(dirname "$0")/../.."
+
+build_dir=${BUILD_DIR:-build/test}
+jobs=${JOBS:-$(nproc)}
+list=${TEST_LIST:-dv/tests/tests.txt}
+filter=${TESTS:-}
+# Compile the C++ lightly, because the wide datapaths make -Os builds take minutes
+verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+  -O2 --output-split 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+
+mkdir -p "$build_dir/logs"
+
+# Read the list: name, testbench, known-issue flag, plusargs
+mapfile -t entries < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+if [[ -n "$filter" ]]; then
+  mapfile -t entries < <(printf '%s\n' "${entries[@]}" | grep -E "^($filter)\s")
+fi
+if [[ ${#entries[@]} -eq 0 ]]; then
+  echo "run_tests: no test selected"
+  exit 1
+fi
+
+# Build each testbench once
+mapfile -t benches < <(printf '%s\n' "${entries[@]}" | awk '{print $2}' | sort -u)
+build_failed=0
+for bench in "${benches[@]}"; do
+  echo "run_tests: building tb_$bench"
+  if ! verilator "${verilator_flags[@]}" -j "$jobs" --top-module "tb_$bench" \
+      -Mdir "$build_dir/tb_$bench" -o "Vtb_$bench" -f "dv/tb/$bench/files.f" \
+      > "$build_dir/logs/build_$bench.log" 2>&1; then
+    echo "run_tests: build of tb_$bench failed, see $build_dir/logs/build_$bench.log"
+    tail -20 "$build_dir/logs/build_$bench.log"
+    build_failed=1
+  fi
+done
+
+# Run one test and judge it by exit code and closing line
+run_one() {
+  local name=$1 bench=$2 known=$3
+  shift 3
+  local log="$build_dir/logs/$name.log"
+  local binary="$build_dir/tb_$bench/Vtb_$bench"
+  local verdict=FAIL
+  if [[ -x "$binary" ]]; then
+    timeout 900 "$binary" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+    local rc=$?
+    if [[ $rc -eq 0 ]] && grep -Eq ': [1-9][0-9]* passed, 0 failed$' "$log"; then
+      verdict=PASS
+    fi
+  else
+    echo "no binary for tb_$bench" > "$log"
+  fi
+  echo "$verdict $known $name"
+}
+export -f run_one
+export build_dir
+
+results=$(printf '%s\n' "${entries[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
+
+passed=0
+failed=0
+known_failed=0
+known_passed=0
+while read -r verdict known name; do
+  [[ -z "$verdict" ]] && continue
+  if [[ "$known" == "known" ]]; then
+    if [[ "$verdict" == PASS ]]; then
+      known_passed=$((known_passed + 1))
+      echo "run_tests: $name passed but is listed as a known issue"
+    else
+      known_failed=$((known_failed + 1))
+      echo "run_tests: $name failed, listed as a known issue"
+    fi
+  elif [[ "$verdict" == PASS ]]; then
+    passed=$((passed + 1))
+    echo "run_tests: $name passed"
+  else
+    failed=$((failed + 1))
+    echo "run_tests: $name FAILED, log $build_dir/logs/$name.log"
+    tail -5 "$build_dir/logs/$name.log"
+  fi
+done <<< "$results"
+
+echo "run_tests: $known_failed known-issue tests failed, $known_passed passed"
+[[ $build_failed -ne 0 ]] && failed=$((failed + 1))
+echo "tests: $passed passed, $failed failed"
+[[ $failed -eq 0 && $passed -gt 0 ]]
