@@ -23,15 +23,15 @@ declare -A unit_list=(
   [client_rx]=rtl/rx/acf_client_rx.f
 )
 declare -A unit_test=(
-  [client_tx]=tx_chan_4x100
+  [client_tx]=tx_100g
   [tx_framer]=tx_gcc
-  [stc_encoder]=tx_basic
-  [line_stage]=tx_errins
+  [stc_encoder]=stc_encoder_model
+  [line_stage]=tx_err_ratio
   [ctl]=apb_regs
-  [frame_aligner]=aligner_offsets
+  [frame_aligner]=frame_aligner_threshold
   [syn_gen]=syn_gen_random
   [dec_lane]=dec_lane_vectors
-  [rx_deframer]=none
+  [rx_deframer]=deframer_mode_errors
   [client_rx]=none
 )
 
@@ -73,7 +73,7 @@ draw() {
     done
   done | sort > "$candidates"
   local control=0 data=0 id
-  id=$(($(grep -c -v '^#' "$table" 2>/dev/null || echo 0)))
+  id=$(grep -v '^#' "$table" 2>/dev/null | wc -l)
   shuf --random-source=<(yes arcata) "$candidates" | while IFS=$'\t' read -r unit file number; do
     [[ $((control + data)) -ge 30 ]] && break
     local text class op old new
@@ -94,7 +94,7 @@ draw() {
     done
   done
   rm -f "$candidates"
-  echo "mutants: table has $(grep -c -v '^#' "$table") rows"
+  echo "mutants: table has $(grep -v "^#" "$table" | wc -l) rows"
 }
 
 run() {

@@ -13,13 +13,13 @@ module acf_ram_sp #(
     output logic [ WIDTH-1:0] ram_rdata
 );
 
-  localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam int unsigned TILE_DEPTH = 256;
   localparam int unsigned TILE_WIDTH = 256;
   localparam int unsigned TILE_ADDR_W = 8;
 
+  // Map arrays over 4,096 bits to the PDK macros in synthesis
 `ifdef ACF_ASAP7_MACROS
-  localparam bit USE_MACROS = (DEPTH * WIDTH) > MACRO_MIN_BITS;
+  localparam bit USE_MACROS = (DEPTH * WIDTH) > 4096;
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
