@@ -59,7 +59,7 @@ module acf_ctl_chk
   logic [$bits(tx_shadow_t)-1:0] tx_outputs;
   logic [$bits(rx_shadow_t)-1:0] rx_outputs;
 
-  assign access = psel & penable;
+  assign access = psel & penable & pready;
   assign tx_boundary = client_ctl_frame_end | ctl_tx_srst;
   assign rx_boundary = deframer_ctl_frame_start | ~align_ctl_in_frame | ctl_rx_srst;
   assign rx_out_of_frame = (align_ctl_state == ALIGN_HUNT) | (align_ctl_state == ALIGN_PRESYNC);
@@ -103,16 +103,16 @@ module acf_ctl_chk
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // Master side of APB4, relied on by the registered address decode
+  // Master side of APB4, relied on by the address decode in the access phase
   a_apb_enable_after_setup :
-  assert property (access |-> $past(psel && !penable));
+  assert property (psel && penable && !$past(psel && penable) |-> $past(psel && !penable));
 
   a_apb_request_stable :
   assert property (access |-> $stable(paddr) && $stable(pwrite));
 
   // Slave side of APB4
   a_apb_ready :
-  assert property (pready);
+  assert property ($past(rst_n) |-> pready);
 
   a_apb_error_in_access :
   assert property (pslverr |-> access);

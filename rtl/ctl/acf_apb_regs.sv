@@ -29,37 +29,37 @@ module acf_apb_regs
     output logic        [     IRQ_W-1:0]              irq_clear
 );
 
-  logic                                        setup_phase;
+  logic                                        out_of_reset_q;
   logic                                        access_phase;
   logic                                        write_access;
   logic                                        read_access;
-  logic      [REG_INDEX_W-1:0]                 index_q;
-  logic                                        mapped_q;
+  logic      [REG_INDEX_W-1:0]                 access_index;
+  logic                                        access_mapped;
   ctrl_reg_t                                   ctrl_q;
   ctrl_reg_t                                   ctrl_next;
   cfg_regs_t                                   cfg_q;
   cfg_regs_t                                   cfg_next;
   logic      [  REG_WORDS-1:0][APB_DATA_W-1:0] read_data;
 
-  // Decode the address in the setup phase
-  assign setup_phase  = psel & ~penable;
-  assign access_phase = psel & penable;
+  // Decode the address held through the access phase
+  assign access_phase  = psel & penable & out_of_reset_q;
+  assign access_index  = paddr[REG_BYTE_OFFSET_W+:REG_INDEX_W];
+  assign access_mapped = reg_mapped(paddr);
 
+  // Hold off transfers until the first cycle out of reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      index_q  <= '0;
-      mapped_q <= 1'b0;
-    end else if (setup_phase) begin
-      index_q  <= paddr[REG_BYTE_OFFSET_W+:REG_INDEX_W];
-      mapped_q <= reg_mapped(paddr);
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
     end
   end
 
-  assign write_access = access_phase & pwrite & mapped_q;
-  assign read_access  = access_phase & ~pwrite & mapped_q;
+  assign write_access = access_phase & pwrite & access_mapped;
+  assign read_access  = access_phase & ~pwrite & access_mapped;
 
   function automatic logic written(input reg_index_e index);
-    return write_access && (index_q == index);
+    return write_access && (access_index == index);
   endfunction
 
   // Merge write data into the addressed register
@@ -140,14 +140,14 @@ module acf_apb_regs
     end
   end
 
-  assign prdata  = read_access ? read_data[index_q] : '0;
-  assign pready  = 1'b1;
-  assign pslverr = access_phase & ~mapped_q;
+  assign prdata  = read_access ? read_data[access_index] : '0;
+  assign pready  = out_of_reset_q;
+  assign pslverr = access_phase & ~access_mapped;
 
   // Clear counters on read
   always_comb begin
     for (int c = 0; c < COUNTERS; c++) begin
-      counter_clear[c] = read_access && (index_q == counter_reg(counter_e'(c)));
+      counter_clear[c] = read_access && (access_index == counter_reg(counter_e'(c)));
     end
   end
 

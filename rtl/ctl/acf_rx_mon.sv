@@ -75,7 +75,7 @@ module acf_rx_mon
     end
   end
 
-  assign lof                  = lof_q;
+  assign lof                  = lof_q && (align_state != ALIGN_SYNC);
   assign mode_mismatch_status = mismatch_q;
   assign framer_bdi           = bdi_q;
   assign framer_bei           = bei_q;

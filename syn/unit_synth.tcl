@@ -1,10 +1,11 @@
-# Decoder lane synthesis for ASAP7
+# Unit synthesis for ASAP7
 
 yosys -import
 
-set out_dir build/syn_lane
-if {[info exists ::env(LANE_SYN_DIR)]} {
-  set out_dir $::env(LANE_SYN_DIR)
+set unit $::env(UNIT)
+set out_dir build/syn/$unit
+if {[info exists ::env(UNIT_SYN_DIR)]} {
+  set out_dir $::env(UNIT_SYN_DIR)
 }
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 file mkdir $out_dir
@@ -27,6 +28,15 @@ foreach lib $libs {
 }
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
 
+# Load the RAM macros as black boxes before elaboration
+set slang_args {}
+set stat_args $lib_args
+if {[info exists ::env(ACF_ASAP7_MACROS)]} {
+  read_liberty -lib $lib_dir/fakeram7_256x256.lib
+  lappend slang_args -D ACF_ASAP7_MACROS
+  lappend stat_args -liberty $lib_dir/fakeram7_256x256.lib
+}
+
 # Buffer against the platform driver and load so fanout shows up in the estimate
 set constr $out_dir/abc.constr
 set fd [open $constr w]
@@ -35,16 +45,18 @@ puts $fd "set_load 3.898"
 close $fd
 
 # Elaborate and map
-read_slang -f rtl/core/acf_dec_lane.f --top acf_dec_lane
-hierarchy -top acf_dec_lane
-synth -top acf_dec_lane -flatten -nordff
+puts "unit_synth: $unit from $::env(UNIT_LIST) into $out_dir"
+read_slang -f $::env(UNIT_LIST) --top $unit {*}$slang_args
+hierarchy -top $unit
+synth -top $unit -flatten -nordff
+
+# Name every flop after the register it holds, before mapping hides it behind an inverter
+yosys rename -wire -suffix _reg {t:$_*DFF*}
 dfflibmap -liberty $seq_lib {*}$dont_use
 abc -D 3000 -constr $constr {*}$lib_args {*}$dont_use
 opt_clean -purge
 
-# Name every cell after the net it drives, so timing reports show the stage
-yosys rename -wire
-
 # Report and write the netlist
-tee -o $out_dir/stat.txt stat {*}$lib_args
-write_verilog -noattr $out_dir/acf_dec_lane_syn.v
+tee -o $out_dir/stat.txt stat {*}$stat_args
+write_verilog -noattr $out_dir/${unit}_syn.v
+puts "unit_synth: wrote $out_dir/${unit}_syn.v"

@@ -1,0 +1,42 @@
+# Unit timing at the slow corner
+
+set unit $::env(UNIT)
+set out_dir build/syn/$unit
+if {[info exists ::env(UNIT_SYN_DIR)]} {
+  set out_dir $::env(UNIT_SYN_DIR)
+}
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Silence the warning about timing groups on output pins in the ASAP7 libraries
+suppress_msg 1212
+
+# Load the libraries unpacked by unit_synth.tcl and the netlist
+foreach lib [glob $out_dir/asap7sc7p5t_*.lib] {
+  read_liberty $lib
+}
+read_liberty [lindex [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib] 0]
+if {[info exists ::env(ACF_ASAP7_MACROS)]} {
+  read_liberty $lib_dir/fakeram7_256x256.lib
+}
+read_verilog $out_dir/${unit}_syn.v
+link_design $unit
+
+# Constrain at 333.33 MHz, times in picoseconds
+create_clock -name clk -period 3000 [get_ports clk]
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk rst_n}} {
+    lappend data_inputs $port
+  }
+}
+set_input_delay 0 -clock clk $data_inputs
+set_output_delay 0 -clock clk [all_outputs]
+
+# Leave the asynchronous reset untimed until it is buffered in layout
+set sta_recovery_removal_checks_enabled 0
+
+# Summarize, then list the worst endpoints and the worst path
+puts [format "unit_sta: %s, %d flops, worst slack %.0f ps, tns %.0f ps" \
+  $unit [llength [get_cells -filter "ref_name =~ *DFF*" *]] [sta::worst_slack -max] [sta::total_negative_slack -max]]
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
+report_checks -path_delay max -format full -fields {fanout}
