@@ -89,11 +89,11 @@ module acf_client_tx_chk
     else $error("inactive channel %0d still holds a word", ch);
   end
 
-  // Framer interface
+  // Framer interface, the load pulse leads the last word by four cycles
   a_frame_end :
   assert property (@(posedge clk) disable iff (!checking_q)
-    client_ctl_frame_end == (info_valid && info_word == LAST_WORD))
-  else $error("client_ctl_frame_end not aligned with word %0d", LAST_WORD);
+    client_ctl_frame_end == (info_valid && info_word == LAST_WORD - 3'd4))
+  else $error("client_ctl_frame_end not four cycles ahead of word %0d", LAST_WORD);
 
   a_sof :
   assert property (@(posedge clk) disable iff (!checking_q)

@@ -19,6 +19,7 @@ module acf_client_tx
 );
 
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(WORDS_PER_FRAME - 1);
+  localparam logic [WORD_IDX_W-1:0] LOAD_WORD = WORD_IDX_W'(WORDS_PER_FRAME - 3);
   localparam logic [WORD_IDX_W-1:0] SWITCH_WORD = WORD_IDX_W'(OH_BITS / INFO_W - 1);
   localparam logic [1:0] FULL_COUNT = 2'd2;
 
@@ -57,12 +58,23 @@ module acf_client_tx
   assign head_valid = run_q & ~tx_srst;
 
   // Frame position from the gearbox
-  logic     [WORD_IDX_W-1:0] head_word;
-  logic                      head_start;
-  logic     [    CHAN_W-1:0] head_slot_low;
+  logic [WORD_IDX_W-1:0] head_word;
+  logic                  head_start;
+  logic [    CHAN_W-1:0] head_slot_low;
+
+  // Tell the control unit to load the next frame's settings
+  // The pulse comes one cycle before the mode is sampled, so a setting loaded
+  // by the control unit in response reaches the very next frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_ctl_frame_end <= 1'b0;
+    end else begin
+      client_ctl_frame_end <= head_valid && (head_word == LOAD_WORD);
+    end
+  end
 
   // Sample the mode of the next frame
-  tx_mode_t                  frame_mode_q;
+  tx_mode_t frame_mode_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,17 +185,16 @@ module acf_client_tx
 
   // Gearbox
   acf_tx_gearbox u_gearbox (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .tx_srst             (tx_srst),
-      .gearbox_run         (run_q),
-      .frame_mode          (frame_mode_q),
-      .slot_data           (slot_data),
-      .head_word           (head_word),
-      .head_start          (head_start),
-      .head_slot_low       (head_slot_low),
-      .client_framer_info  (client_framer_info),
-      .client_ctl_frame_end(client_ctl_frame_end)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tx_srst           (tx_srst),
+      .gearbox_run       (run_q),
+      .frame_mode        (frame_mode_q),
+      .slot_data         (slot_data),
+      .head_word         (head_word),
+      .head_start        (head_start),
+      .head_slot_low     (head_slot_low),
+      .client_framer_info(client_framer_info)
   );
 
 endmodule

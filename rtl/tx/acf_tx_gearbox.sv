@@ -12,8 +12,7 @@ module acf_tx_gearbox
     output logic     [WORD_IDX_W-1:0] head_word,
     output logic                      head_start,
     output logic     [    CHAN_W-1:0] head_slot_low,
-    output tx_info_t                  client_framer_info,
-    output logic                      client_ctl_frame_end
+    output tx_info_t                  client_framer_info
 );
 
   // Frame geometry
@@ -160,23 +159,19 @@ module acf_tx_gearbox
   logic     [WORD_IDX_W-1:0] out_word_q;
   tx_mode_t                  out_mode_q;
   logic     [    INFO_W-1:0] out_info_q;
-  logic                      out_frame_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q     <= 1'b0;
-      out_sof_q       <= 1'b0;
-      out_word_q      <= '0;
-      out_mode_q      <= '0;
-      out_frame_end_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_sof_q   <= 1'b0;
+      out_word_q  <= '0;
+      out_mode_q  <= '0;
     end else if (tx_srst) begin
-      out_valid_q     <= 1'b0;
-      out_sof_q       <= 1'b0;
-      out_frame_end_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_sof_q   <= 1'b0;
     end else begin
-      out_valid_q     <= valid_q2;
-      out_sof_q       <= valid_q2 & (word_q2 == '0);
-      out_frame_end_q <= valid_q2 & (word_q2 == LAST_WORD);
+      out_valid_q <= valid_q2;
+      out_sof_q   <= valid_q2 & (word_q2 == '0);
       if (valid_q2) begin
         out_word_q <= word_q2;
         out_mode_q <= mode_q2;
@@ -195,6 +190,5 @@ module acf_tx_gearbox
   assign client_framer_info.word  = out_word_q;
   assign client_framer_info.mode  = out_mode_q;
   assign client_framer_info.info  = out_info_q;
-  assign client_ctl_frame_end     = out_frame_end_q;
 
 endmodule
