@@ -88,9 +88,11 @@ module acf_line_stage
   logic [      ERR_POS_W-1:0] eff_offset;
   logic [         LFSR_W-1:0] eff_prbs_state;
 
-  logic [      ERR_POS_W-1:0] gap_multiple    [  ERR_HITS];
+  logic [      ERR_POS_W-1:0] gap_multiple      [  ERR_HITS];
+  logic [      ERR_POS_W-1:0] gap_multiple_next [  ERR_HITS];
+  logic [      ERR_POS_W-1:0] gap_multiple_frame[  ERR_HITS];
   logic [      ERR_POS_W-1:0] err_offset;
-  logic [      ERR_POS_W-1:0] err_hit_pos     [  ERR_HITS];
+  logic [      ERR_POS_W-1:0] err_hit_pos       [  ERR_HITS];
   logic [      ERR_POS_W-1:0] err_next_offset;
   logic [       ERR_HITS-1:0] err_hit;
 
@@ -99,7 +101,7 @@ module acf_line_stage
   logic                       tx_valid_q1;
   logic [         LINE_W-1:0] tx_data_q1;
   logic [       ERR_HITS-1:0] err_hit_q1;
-  logic [       CW_POS_W-1:0] err_pos_q1      [  ERR_HITS];
+  logic [       CW_POS_W-1:0] err_pos_q1        [  ERR_HITS];
   logic                       burst_hit_q1;
   logic [       CW_POS_W-1:0] burst_start_q1;
   logic [         CW_POS_W:0] burst_end_q1;
@@ -108,7 +110,7 @@ module acf_line_stage
   logic [         LINE_W-1:0] rx_data_q1;
   logic [         LFSR_W-1:0] rx_history_q1;
   logic [         LINE_W-1:0] prbs_miss_q2;
-  logic [POP_CHUNK_CNT_W-1:0] prbs_chunk_q3   [POP_CHUNKS];
+  logic [POP_CHUNK_CNT_W-1:0] prbs_chunk_q3     [POP_CHUNKS];
   logic                       prbs_chk_en_q1;
   logic                       prbs_chk_en_q2;
   logic                       prbs_chk_en_q3;
@@ -155,13 +157,22 @@ module acf_line_stage
   assign eff_prbs_state = cfg_prbs_start ? '1 : prbs_state;
 
   // Form multiples of the gap from the live setting
-  // The setting changes only in the cycle after the client adapter's last
-  // word, well before the line stage reaches word 0 of the next frame.
+  // The setting changes at least ten cycles before the line stage reaches
+  // word 0 of the next frame, so the new multiples are ready there and are
+  // held for the frame from word 0 on.
   always_ff @(posedge clk) begin
     for (int i = 0; i < ERR_HITS; i++) begin
-      gap_multiple[i] <= ERR_POS_W'(ctl_line_err_gap) * ERR_POS_W'(i);
+      gap_multiple_next[i] <= ERR_POS_W'(ctl_line_err_gap) * ERR_POS_W'(i);
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (cfg_load) begin
+      gap_multiple_frame <= gap_multiple_next;
+    end
+  end
+
+  assign gap_multiple = cfg_load ? gap_multiple_next : gap_multiple_frame;
 
   // Place the error bits of this word
   always_comb begin
