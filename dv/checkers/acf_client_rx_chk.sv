@@ -40,8 +40,16 @@ module acf_client_rx_chk
   assert property (@(posedge clk) disable iff (!checking_q) rx_srst |-> !m_client_tvalid)
   else $error("m_client_tvalid high during rx_srst");
 
+  // Skip the first edge, where a two-state simulation applies an already-low
+  // asynchronous reset for the first time
+  logic reset_edge_seen_q;
+
+  always_ff @(posedge clk) begin
+    reset_edge_seen_q <= !rst_n || reset_edge_seen_q;
+  end
+
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !checking_q |-> !m_client_tvalid)
+  assert property (@(posedge clk) reset_edge_seen_q && !rst_n |-> !m_client_tvalid)
   else $error("m_client_tvalid high during rst_n");
 
   // Channel within the channelization

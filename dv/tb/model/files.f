@@ -1,0 +1,3 @@
+rtl/pkg/acf_pkg.sv
+dv/model/acf_model_pkg.sv
+dv/tb/model/tb_model.sv
