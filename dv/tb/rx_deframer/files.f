@@ -1,0 +1,7 @@
+-f rtl/rx/acf_rx_deframer.f
+rtl/core/acf_core_pkg.sv
+dv/tb/common/acf_unit_tb_pkg.sv
+dv/checkers/acf_rx_deframer_chk.sv
+dv/model/acf_model_pkg.sv
+dv/model/acf_rx_model_pkg.sv
+dv/tb/rx_deframer/tb_rx_deframer.sv

@@ -1,0 +1,557 @@
+// Receive deframer testbench
+
+module tb_rx_deframer;
+
+  timeunit 1ns; timeprecision 10ps;
+
+  import acf_pkg::*;
+  import acf_overhead_pkg::*;
+  import acf_model_pkg::*;
+  import acf_rx_model_pkg::*;
+  import acf_unit_tb_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 120000;
+  localparam int LOCK_GAP = 60;
+  localparam int LOCK_LEAD = 20;
+  localparam int FIRST_PAYLOAD_WORD = 3;
+  localparam int CHAN_UNCHECKED = -1;
+  localparam int GCC_OVER_COUNT = 300;
+
+  typedef struct {
+    acf_tx_frame frame;
+    bit deliver;
+    bit relock;
+    int expect_chan;
+    int count_field;
+    bit uncorr;
+  } plan_t;
+
+  typedef struct {
+    int chan;
+    int ctl_chan;
+    bit chan_steady;
+    int start_cycle;
+  } output_frame_t;
+
+  logic clk;
+  logic rst_n;
+  logic rx_srst;
+  rx_word_t window_deframer_word;
+  rx_word_t window_deframer_next_word;
+  logic align_deframer_in_frame;
+  logic ctl_deframer_fec_bypass;
+  rx_info_t deframer_client_info;
+  rx_info_t deframer_client_next_info;
+  logic [CHAN_W-1:0] deframer_client_chan;
+  logic m_gcc_tvalid;
+  logic [GCC_BYTE_W-1:0] m_gcc_tdata;
+  logic m_gcc_tready;
+  logic deframer_ctl_frame_start;
+  logic deframer_ctl_gcc_drop;
+  logic deframer_ctl_lomf;
+  logic deframer_ctl_rx_bdi;
+  logic deframer_ctl_bei_valid;
+  logic [OH_BEI_W-1:0] deframer_ctl_bei;
+  logic deframer_ctl_mode_mismatch;
+  logic [CHAN_W-1:0] deframer_ctl_chan;
+
+  acf_rx_deframer dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_srst(rx_srst),
+      .window_deframer_word(window_deframer_word),
+      .window_deframer_next_word(window_deframer_next_word),
+      .align_deframer_in_frame(align_deframer_in_frame),
+      .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
+      .deframer_client_info(deframer_client_info),
+      .deframer_client_next_info(deframer_client_next_info),
+      .deframer_client_chan(deframer_client_chan),
+      .m_gcc_tvalid(m_gcc_tvalid),
+      .m_gcc_tdata(m_gcc_tdata),
+      .m_gcc_tready(m_gcc_tready),
+      .deframer_ctl_frame_start(deframer_ctl_frame_start),
+      .deframer_ctl_gcc_drop(deframer_ctl_gcc_drop),
+      .deframer_ctl_lomf(deframer_ctl_lomf),
+      .deframer_ctl_rx_bdi(deframer_ctl_rx_bdi),
+      .deframer_ctl_bei_valid(deframer_ctl_bei_valid),
+      .deframer_ctl_bei(deframer_ctl_bei),
+      .deframer_ctl_mode_mismatch(deframer_ctl_mode_mismatch),
+      .deframer_ctl_chan(deframer_ctl_chan)
+  );
+
+  acf_unit_report report;
+  acf_unit_random random;
+  acf_bch bch;
+  acf_tx_model tx;
+  acf_deframer_model model;
+  string test_name;
+  int seed;
+  int cycle;
+
+  plan_t plan[$];
+  output_frame_t outputs[$];
+  logic [7:0] gcc_sent[$];
+  logic [7:0] gcc_taken[$];
+  int gcc_drops;
+  int mode_mismatches;
+  int ready_percent;
+  bit stop_stream;
+  logic [OH_FC_W-1:0] far_counter;
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #1.5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Output monitor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (deframer_client_info.valid && deframer_client_info.sof)
+        outputs.push_back('{chan: CHAN_UNCHECKED, ctl_chan: CHAN_UNCHECKED, chan_steady: 1'b1,
+                          start_cycle: cycle});
+      if (deframer_client_info.valid && outputs.size() > 0) begin
+        int word;
+        word = int'(deframer_client_info.word);
+        if (word == FIRST_PAYLOAD_WORD) outputs[$].chan = int'(deframer_client_chan);
+        else if (word > FIRST_PAYLOAD_WORD && int'(deframer_client_chan) != outputs[$].chan)
+          outputs[$].chan_steady = 1'b0;
+        if (word == WORDS_PER_FRAME - 1) outputs[$].ctl_chan = int'(deframer_ctl_chan);
+      end
+      if (m_gcc_tvalid && m_gcc_tready) gcc_taken.push_back(m_gcc_tdata);
+      if (deframer_ctl_gcc_drop) gcc_drops++;
+      if (deframer_ctl_mode_mismatch) mode_mismatches++;
+    end
+  end
+
+  // Random m_gcc_tready
+  initial begin
+    m_gcc_tready = 1'b0;
+    forever begin
+      @(negedge clk);
+      m_gcc_tready = ready_percent >= 100 || (ready_percent > 0 && random.percent(ready_percent));
+    end
+  end
+
+  function automatic mode_id_t make_mode(int cur, bit ann_valid = 1'b0, int ann_chan = 0,
+                                         logic [7:0] ann_fc = 8'h0);
+    mode_id_t mode;
+    mode = '0;
+    mode.cur_chan = 2'(cur);
+    mode.ann_valid = ann_valid;
+    mode.ann_chan = ann_valid ? 2'(ann_chan) : 2'd0;
+    mode.ann_fc = ann_valid ? ann_fc : 8'd0;
+    return mode;
+  endfunction
+
+  // Queue the next far-end frame
+  function automatic void add_frame(mode_id_t mode, int expect_chan, bit deliver = 1'b1,
+                                    bit relock = 1'b0, int gcc_count = 0);
+    plan_t entry;
+    entry.frame = new();
+    entry.frame.counter = far_counter;
+    entry.frame.mode = mode;
+    entry.frame.gcc_count = gcc_count > int'(GCC_BYTES_PER_FRAME) ? GCC_BYTES_PER_FRAME : gcc_count;
+    for (int n = 0; n < entry.frame.gcc_count; n++) entry.frame.gcc[n] = 8'(random.next());
+    for (int j = 0; j < SLOTS_PER_FRAME; j += 37) entry.frame.slots[j] = random.line_word();
+    entry.deliver = deliver;
+    entry.relock = relock;
+    entry.expect_chan = expect_chan;
+    entry.count_field = gcc_count;
+    entry.uncorr = 1'b0;
+    plan.push_back(entry);
+    far_counter++;
+  endfunction
+
+  // Announcement in three frames, then three frames in the new channelization
+  function automatic void add_change(int from_chan, int to_chan, int error_frame = -1,
+                                     int error_bit = 0, int switch_delay = 0);
+    logic [7:0] switch_fc;
+    switch_fc = 8'(far_counter + 3);
+    for (int n = 0; n < 3; n++) begin
+      mode_id_t mode;
+      mode = make_mode(from_chan, 1'b1, to_chan, switch_fc);
+      if (n == error_frame) mode ^= 16'(1) << error_bit;
+      add_frame(mode, from_chan);
+    end
+    for (int n = 0; n < 3; n++)
+    add_frame(make_mode(to_chan), n < switch_delay ? from_chan : to_chan);
+  endfunction
+
+  // Row pairs of a frame with zero parity
+  function automatic void build_words(plan_t entry, output frame_words_t words);
+    frame_info_t info;
+    tx.frame_info(entry.frame, info);
+    if (entry.count_field != entry.frame.gcc_count)
+      acf_tx_model::put_bits(info, OH_GCC_CNT_LSB, CLIENT_W'(entry.count_field), OH_GCC_CNT_W);
+    foreach (info[k]) begin
+      info[k] ^= tx.scramble_mask[k];
+      words[k] = {
+        ROW_PAR_W'(0), info[k][INFO_W-1:ROW_INFO_W], ROW_PAR_W'(0), info[k][ROW_INFO_W-1:0]
+      };
+    end
+  endfunction
+
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      window_deframer_word = '0;
+    end
+  endtask
+
+  // Deliver the plan as corrected row pairs, one per cycle
+  task automatic play();
+    foreach (plan[i]) begin
+      frame_words_t words;
+      if (stop_stream) return;
+      if (plan[i].relock || i == 0) begin
+        align_deframer_in_frame = 1'b0;
+        idle(LOCK_GAP);
+        align_deframer_in_frame = 1'b1;
+        idle(LOCK_LEAD);
+      end
+      if (!plan[i].deliver) continue;
+      build_words(plan[i], words);
+      for (int n = 0; n < plan[i].frame.gcc_count; n++) gcc_sent.push_back(plan[i].frame.gcc[n]);
+      for (int k = 0; k < int'(WORDS_PER_FRAME); k++) begin
+        @(negedge clk);
+        if (stop_stream) begin
+          window_deframer_word = '0;
+          return;
+        end
+        window_deframer_word.valid = 1'b1;
+        window_deframer_word.sof = k == 0;
+        window_deframer_word.word = WORD_IDX_W'(k);
+        window_deframer_word.uncorr = plan[i].uncorr;
+        window_deframer_word.data = words[k];
+      end
+    end
+    idle(8);
+  endtask
+
+  // Compare the channelization of every output frame with the plan
+  task automatic check_chans(string what);
+    int expected[$];
+    int model_differs;
+    model_differs = 0;
+    foreach (plan[i]) begin
+      int chan;
+      if (plan[i].relock || i == 0) model.restart();
+      if (!plan[i].deliver) continue;
+      expected.push_back(plan[i].expect_chan);
+      chan = model.decide_chan(plan[i].frame.mode, plan[i].frame.counter[7:0]);
+      if (chan != plan[i].expect_chan) model_differs++;
+    end
+    report.check(outputs.size() == expected.size(), $sformatf(
+                 "%s: %0d frames output, %0d delivered", what, outputs.size(), expected.size()));
+    foreach (outputs[f]) begin
+      if (f >= expected.size()) break;
+      report.check(outputs[f].chan == expected[f], $sformatf(
+                   "%s: output frame %0d (cycle %0d) in channelization %0d, expected %0d",
+                   what,
+                   f,
+                   outputs[f].start_cycle,
+                   outputs[f].chan,
+                   expected[f]
+                   ));
+      report.check(outputs[f].chan_steady, $sformatf(
+                   "%s: output frame %0d changed deframer_client_chan after word %0d",
+                   what,
+                   f,
+                   FIRST_PAYLOAD_WORD
+                   ));
+      report.check(outputs[f].ctl_chan == expected[f], $sformatf(
+                   "%s: output frame %0d deframer_ctl_chan %0d at word 319, expected %0d",
+                   what,
+                   f,
+                   outputs[f].ctl_chan,
+                   expected[f]
+                   ));
+    end
+    report.note(
+        $sformatf(
+        "%s: %0d frames checked, receive model differs on %0d", what, expected.size(), model_differs
+        ));
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    rx_srst = 1'b0;
+    align_deframer_in_frame = 1'b0;
+    ctl_deframer_fec_bypass = 1'b0;
+    window_deframer_word = '0;
+    window_deframer_next_word = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic run_plan(string what);
+    outputs.delete();
+    play();
+    check_chans(what);
+    plan.delete();
+  endtask
+
+  // SR-1: lock onto a running 4x100G link and recover lost announcements
+  task automatic test_chan_relock();
+    far_counter = 32'(1000 + random.below(1000));
+
+    // The far end runs 4x100G before the lock
+    report.note("lock onto a 4x100G stream");
+    repeat (5) add_frame(make_mode(CHAN_4X100), CHAN_4X100);
+    run_plan("4x100G at lock");
+
+    // Announcement and switch frames lost while out of frame
+    report.note("change to 2x200G while out of frame");
+    add_frame(make_mode(CHAN_4X100), CHAN_4X100);
+    for (int n = 0; n < 3; n++)
+      add_frame(make_mode(CHAN_4X100, 1'b1, CHAN_2X200, 8'(far_counter + 3 - n)), 0, 1'b0);
+    add_frame(make_mode(CHAN_2X200), CHAN_2X200, 1'b1, 1'b1);
+    repeat (3) add_frame(make_mode(CHAN_2X200), CHAN_2X200);
+    run_plan("announcement lost out of frame");
+
+    // Announcement fields lost in errors, so rule 3 adopts at the third frame
+    report.note("change to 1x400G with the announcement fields lost");
+    repeat (3) add_frame(make_mode(CHAN_2X200), CHAN_2X200);
+    add_change(CHAN_2X200, CHAN_1X400, -1, 0, 2);
+    for (int i = plan.size() - 6; i < plan.size() - 3; i++)
+      plan[i].frame.mode = make_mode(CHAN_2X200);
+    add_frame(make_mode(CHAN_1X400), CHAN_1X400);
+    run_plan("announcement lost in errors");
+
+    // Lock on the second announcement frame, which still pairs with the third
+    report.note("lock in the middle of an announcement");
+    add_frame(make_mode(CHAN_1X400), CHAN_1X400);
+    add_change(CHAN_1X400, CHAN_4X100);
+    plan[$-5].deliver = 1'b0;
+    plan[$-4].relock  = 1'b1;
+    run_plan("lock on announcement frame 2");
+
+    // Lock on the last announcement frame, which has no partner
+    report.note("lock on the last announcement frame");
+    add_frame(make_mode(CHAN_4X100), CHAN_4X100);
+    add_change(CHAN_4X100, CHAN_2X200, -1, 0, 2);
+    plan[$-5].deliver = 1'b0;
+    plan[$-4].deliver = 1'b0;
+    plan[$-3].relock  = 1'b1;
+    add_frame(make_mode(CHAN_2X200), CHAN_2X200);
+    run_plan("lock on announcement frame 3");
+
+    // A reserved CUR_CHAN at lock keeps the channelization in use
+    report.note("lock on a frame with CUR_CHAN 3");
+    add_frame(make_mode(CHAN_RSVD), CHAN_2X200);
+    add_frame(make_mode(CHAN_4X100), CHAN_2X200);
+    add_frame(make_mode(CHAN_4X100), CHAN_2X200);
+    add_frame(make_mode(CHAN_4X100), CHAN_4X100);
+    add_frame(make_mode(CHAN_4X100), CHAN_4X100);
+    run_plan("reserved CUR_CHAN at lock");
+  endtask
+
+  // DR-6: single mode ID errors never change the channelization
+  task automatic test_mode_errors();
+    int errored;
+    int bypass_flips;
+    far_counter  = 32'(random.next());
+    bypass_flips = 0;
+    add_frame(make_mode(CHAN_2X200), CHAN_2X200);
+    add_frame(make_mode(CHAN_2X200), CHAN_2X200);
+
+    // Every bit once, then random bits, never in two frames in a row
+    errored = 0;
+    for (int n = 0; n < 16 + 48; n++) begin
+      mode_id_t mode;
+      int bit_index;
+      bit_index = n < 16 ? n : random.below(OH_MODE_W);
+      mode = make_mode(CHAN_2X200) ^ (16'(1) << bit_index);
+      if (bit_index == 2) bypass_flips++;
+      add_frame(mode, CHAN_2X200);
+      plan[$].uncorr = random.percent(50);
+      errored++;
+      repeat (1 + random.below(2)) add_frame(make_mode(CHAN_2X200), CHAN_2X200);
+    end
+    report.note($sformatf("%0d frames with one mode ID error", errored));
+
+    // Announced changes with one error in an announcement frame
+    add_change(CHAN_2X200, CHAN_4X100, 0, 4);
+    add_change(CHAN_4X100, CHAN_1X400, 1, 9, 2);
+    add_change(CHAN_1X400, CHAN_2X200, 2, 3);
+    add_change(CHAN_2X200, CHAN_1X400, 0, 3);
+    add_change(CHAN_1X400, CHAN_4X100);
+    run_plan("mode ID errors");
+    report.check(mode_mismatches == bypass_flips, $sformatf(
+                 "%0d mode mismatch pulses, %0d frames with FEC_BYPASS flipped",
+                 mode_mismatches,
+                 bypass_flips
+                 ));
+  endtask
+
+  // DR-8: a byte offered on m_gcc survives a receive soft reset
+  task automatic test_gcc_srst();
+    logic [7:0] held;
+    int taken_before;
+    int release_cycle;
+    bit dropped_valid;
+    bit changed;
+    ready_percent = 0;
+    far_counter   = 32'(random.next());
+    for (int f = 0; f < 4; f++) add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b0, 40);
+    fork
+      play();
+    join_none
+    wait (m_gcc_tvalid === 1'b1);
+    wait (outputs.size() == 2);
+    repeat (100) @(negedge clk);
+    held = m_gcc_tdata;
+    report.note($sformatf("RX_SRST at cycle %0d with byte 0x%02h offered", cycle, held));
+    stop_stream = 1'b1;
+    rx_srst = 1'b1;
+    align_deframer_in_frame = 1'b0;
+    dropped_valid = 1'b0;
+    changed = 1'b0;
+    repeat (40) begin
+      @(negedge clk);
+      if (m_gcc_tvalid !== 1'b1) dropped_valid = 1'b1;
+      if (m_gcc_tdata !== held) changed = 1'b1;
+    end
+    rx_srst = 1'b0;
+    release_cycle = cycle;
+    repeat (20) begin
+      @(negedge clk);
+      if (m_gcc_tvalid !== 1'b1) dropped_valid = 1'b1;
+      if (m_gcc_tdata !== held) changed = 1'b1;
+    end
+    report.check(!dropped_valid,
+                 "m_gcc_tvalid fell during or after RX_SRST before the byte was taken");
+    report.check(!changed, "m_gcc_tdata changed during or after RX_SRST before the byte was taken");
+    report.check(held == gcc_sent[0], $sformatf(
+                 "offered byte 0x%02h, first GCC byte 0x%02h", held, gcc_sent[0]));
+
+    // Take the held byte, then nothing is left
+    taken_before  = gcc_taken.size();
+    ready_percent = 100;
+    repeat (60) @(negedge clk);
+    report.check(gcc_taken.size() == taken_before + 1, $sformatf(
+                 "%0d bytes taken after RX_SRST released at cycle %0d, expected 1",
+                 gcc_taken.size() - taken_before,
+                 release_cycle
+                 ));
+    if (gcc_taken.size() > taken_before)
+      report.check(gcc_taken[taken_before] == held, $sformatf(
+                   "byte taken 0x%02h, held 0x%02h", gcc_taken[taken_before], held));
+
+    // Traffic after the reset arrives complete
+    plan.delete();
+    gcc_sent.delete();
+    gcc_taken.delete();
+    stop_stream = 1'b0;
+    for (int f = 0; f < 3; f++) add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b0, 17 + f);
+    play();
+    repeat (40) @(negedge clk);
+    report.check(gcc_taken == gcc_sent, $sformatf(
+                 "after RX_SRST %0d bytes taken, %0d sent", gcc_taken.size(), gcc_sent.size()));
+  endtask
+
+  // Taken bytes in sent order, and every byte taken or counted as dropped
+  task automatic check_gcc_stream(string what, bit expect_drops);
+    int position;
+    int matched;
+    position = 0;
+    matched  = 0;
+    foreach (gcc_taken[i]) begin
+      while (position < gcc_sent.size() && gcc_sent[position] != gcc_taken[i]) position++;
+      if (position < gcc_sent.size()) begin
+        matched++;
+        position++;
+      end
+    end
+    report.check(matched == gcc_taken.size(), $sformatf(
+                 "%s: %0d of %0d bytes taken are not in the sent order",
+                 what,
+                 gcc_taken.size() - matched,
+                 gcc_taken.size()
+                 ));
+    report.check(
+        gcc_taken.size() + gcc_drops == gcc_sent.size(), $sformatf(
+        "%s: %0d taken + %0d dropped, %0d sent", what, gcc_taken.size(), gcc_drops, gcc_sent.size()
+        ));
+    if (expect_drops) report.check(gcc_drops > 0, $sformatf("%s: no drop under overload", what));
+    else
+      report.check(gcc_drops == 0 && gcc_taken == gcc_sent, $sformatf(
+                   "%s: %0d drops, stream differs", what, gcc_drops));
+    report.note($sformatf(
+                "%s: %0d bytes sent, %0d taken, %0d dropped",
+                what,
+                gcc_sent.size(),
+                gcc_taken.size(),
+                gcc_drops
+                ));
+  endtask
+
+  task automatic test_gcc_drop();
+    far_counter   = 32'(random.next());
+
+    // Full, over-full and empty frames with the sink always ready
+    ready_percent = 100;
+    add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b0, GCC_BYTES_PER_FRAME);
+    add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b0, GCC_OVER_COUNT);
+    add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b0, 0);
+    for (int f = 0; f < 5; f++)
+      add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b0, random.below(GCC_BYTES_PER_FRAME + 1
+                ));
+    play();
+    repeat (20) @(negedge clk);
+    check_gcc_stream("sink ready", 1'b0);
+
+    // Random backpressure, then drain
+    plan.delete();
+    gcc_sent.delete();
+    gcc_taken.delete();
+    gcc_drops = 0;
+    ready_percent = 20 + random.below(30);
+    report.note($sformatf("m_gcc_tready high in %0d%% of cycles", ready_percent));
+    for (int f = 0; f < 16; f++)
+      add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b0,
+                f % 4 == 3 ? GCC_OVER_COUNT : 128 + random.below(GCC_BYTES_PER_FRAME - 127));
+    play();
+    ready_percent = 100;
+    repeat (2 * GCC_RX_FIFO_DEPTH) @(negedge clk);
+    check_gcc_stream("backpressure", 1'b1);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "deframer_chan_relock";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    report = new("tb_rx_deframer");
+    random = new(seed);
+    bch = new();
+    tx = new(bch);
+    model = new(tx);
+    cycle = 0;
+    gcc_drops = 0;
+    mode_mismatches = 0;
+    ready_percent = 100;
+    stop_stream = 1'b0;
+    report.note($sformatf("test %s, seed %0d", test_name, seed));
+    reset_dut();
+
+    case (test_name)
+      "deframer_chan_relock": test_chan_relock();
+      "deframer_mode_errors": test_mode_errors();
+      "deframer_gcc_srst": test_gcc_srst();
+      "deframer_gcc_drop": test_gcc_drop();
+      default: $fatal(1, "tb_rx_deframer: unknown test %s", test_name);
+    endcase
+    report.finish();
+  end
+
+  // Stop a hung test
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("tb_rx_deframer: %0d passed, %0d failed", report.passed, report.failed + 1);
+    $fatal(1, "tb_rx_deframer: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

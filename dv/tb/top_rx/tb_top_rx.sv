@@ -1,0 +1,760 @@
+// Receive front-end testbench
+
+module tb_top_rx;
+
+  timeunit 1ns; timeprecision 10ps;
+
+  import acf_pkg::*;
+  import acf_model_pkg::*;
+  import acf_rx_model_pkg::*;
+  import acf_tb_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 40000;
+
+  localparam logic [11:0] REG_LOF_EVENTS = 12'h044;
+  localparam int CTRL_RX_SRST = 1;
+  localparam int LINE_PRBS_CHK = 1;
+  localparam int STATUS_IN_FRAME = 2;
+  localparam int STATUS_LOF = 3;
+  localparam logic [31:0] ALIGN_CFG_RESET = 32'h0004_0208;
+
+  // Marker to status change, with room for the polling interval
+  localparam int STATE_DELAY = 24;
+  localparam int LOCK_FRAMES = 4;
+  localparam int BITS_PER_FRAME = FRAME_WORDS * LINE_W;
+  localparam int PRBS_SETTLE = 64;
+
+  typedef struct {
+    int cycle;
+    logic [31:0] value;
+    logic irq;
+  } poll_t;
+
+  acf_tb_if vif ();
+
+  acf_top dut (
+      .clk(vif.clk),
+      .rst_n(vif.rst_n),
+      .paddr(vif.paddr),
+      .psel(vif.psel),
+      .penable(vif.penable),
+      .pwrite(vif.pwrite),
+      .pwdata(vif.pwdata),
+      .pstrb(vif.pstrb),
+      .pprot(vif.pprot),
+      .prdata(vif.prdata),
+      .pready(vif.pready),
+      .pslverr(vif.pslverr),
+      .irq(vif.irq),
+      .s_client_tvalid(vif.s_client_tvalid),
+      .s_client_tready(vif.s_client_tready),
+      .s_client_tdata(vif.s_client_tdata),
+      .s_client_tdest(vif.s_client_tdest),
+      .m_client_tvalid(vif.m_client_tvalid),
+      .m_client_tdata(vif.m_client_tdata),
+      .m_client_tdest(vif.m_client_tdest),
+      .m_client_tuser(vif.m_client_tuser),
+      .s_gcc_tvalid(vif.s_gcc_tvalid),
+      .s_gcc_tready(vif.s_gcc_tready),
+      .s_gcc_tdata(vif.s_gcc_tdata),
+      .m_gcc_tvalid(vif.m_gcc_tvalid),
+      .m_gcc_tready(vif.m_gcc_tready),
+      .m_gcc_tdata(vif.m_gcc_tdata),
+      .tx_line_data(vif.tx_line_data),
+      .rx_line_data(vif.rx_line_data)
+  );
+
+  acf_tb_env env;
+  string test_name;
+  int seed;
+
+  // Line channel state
+  acf_channel channel;
+  acf_tb_random line_random;
+  bit random_source;
+  int marker_flips;
+  int marker_cycles[$];
+  line_t tx_seen[int];
+  line_t rx_sent[int];
+  int rx_srst_cycles;
+  int m_client_in_srst;
+
+  // Independent PRBS31 reference for the transmitted line
+  acf_lfsr31 prbs_reference;
+  int prbs_start;
+  int prbs_flips;
+  int prbs_flip_cycles[$];
+
+  poll_t polls[$];
+
+  // Feed rx_line_data from tx_line_data in the same cycle
+  task automatic run_line();
+    forever begin
+      line_t sent;
+      int cycle;
+      @(negedge vif.clk);
+      cycle = vif.cycle;
+      sent = vif.tx_line_data;
+      tx_seen[cycle] = sent;
+
+      // Count flips against the reference sequence
+      if (prbs_start >= 0 && cycle >= prbs_start) begin
+        line_t expected;
+        int flips;
+        expected = prbs_reference.next_word();
+        flips = $countones(sent ^ expected);
+        if (flips != 0) prbs_flip_cycles.push_back(cycle);
+        prbs_flips += flips;
+      end
+
+      if (random_source) begin
+        vif.rx_line_data = line_random.word();
+      end else begin
+        // Damage every marker with a burst
+        if (sent[OH_MARKER_W-1:0] == MARKER) begin
+          marker_cycles.push_back(cycle);
+          if (marker_flips > 0) begin
+            int first;
+            first = channel.random.below(OH_MARKER_W - marker_flips + 1);
+            for (int i = 0; i < marker_flips; i++) sent[first+i] ^= 1'b1;
+          end
+        end
+
+        // Add random bit errors
+        while (channel.next_error < channel.sent_bits + LINE_W) begin
+          sent[int'(channel.next_error-channel.sent_bits)] ^= 1'b1;
+          channel.errors++;
+          channel.next_error += channel.draw_gap();
+        end
+        channel.sent_bits += LINE_W;
+        vif.rx_line_data = channel.receive(sent);
+      end
+      rx_sent[cycle] = vif.rx_line_data;
+      if (vif.rst_n === 1'b1 && env != null && env.ctrl[CTRL_RX_SRST]) begin
+        rx_srst_cycles++;
+        if (vif.m_client_tvalid !== 1'b0) m_client_in_srst++;
+      end
+    end
+  endtask
+
+  function automatic void set_error_ratio(real ratio);
+    channel.ratio = ratio;
+    channel.next_error = channel.sent_bits + channel.draw_gap() - 1;
+  endfunction
+
+  function automatic int first_marker_from(int cycle);
+    foreach (marker_cycles[i]) if (marker_cycles[i] >= cycle) return marker_cycles[i];
+    return -1;
+  endfunction
+
+  function automatic string state_name(logic [1:0] state);
+    case (state)
+      ALIGN_HUNT: return "hunt";
+      ALIGN_PRESYNC: return "presync";
+      ALIGN_SYNC: return "sync";
+      default: return "loss";
+    endcase
+  endfunction
+
+  task automatic rx_reset(bit on);
+    env.ctrl[CTRL_RX_SRST] = on;
+    env.apb.write(REG_CTRL, env.ctrl);
+  endtask
+
+  function automatic int last_access();
+    return env.log.apb[$].cycle;
+  endfunction
+
+  // Poll STATUS until the aligner is in sync, or give up after a number of cycles
+  task automatic wait_lock(int limit, output int lock_cycle);
+    logic [31:0] status;
+    int stop;
+    stop = vif.cycle + limit;
+    lock_cycle = -1;
+    while (vif.cycle < stop) begin
+      env.apb.read(REG_STATUS, status);
+      if (status[1:0] == ALIGN_SYNC && status[STATUS_IN_FRAME]) begin
+        lock_cycle = last_access();
+        return;
+      end
+    end
+  endtask
+
+  // Record STATUS and irq for a number of cycles
+  task automatic poll_status(int cycles);
+    logic [31:0] status;
+    int stop;
+    stop = vif.cycle + cycles;
+    while (vif.cycle < stop) begin
+      env.apb.read(REG_STATUS, status);
+      polls.push_back('{cycle: last_access(), value: status, irq: vif.irq});
+    end
+  endtask
+
+  // Check a lock against the markers that followed a start cycle
+  task automatic check_lock(string what, int start, int lock_cycle);
+    int marker;
+    marker = first_marker_from(start);
+    env.report.check(lock_cycle >= 0, $sformatf(
+                     "%s: no lock within %0d frames of cycle %0d", what, LOCK_FRAMES + 1, start));
+    if (lock_cycle < 0) return;
+    env.report.check(marker >= 0 && lock_cycle <= marker + LOCK_FRAMES * FRAME_WORDS, $sformatf(
+                     "%s: lock seen at cycle %0d, first marker at %0d, expected within %0d cycles",
+                     what,
+                     lock_cycle,
+                     marker,
+                     LOCK_FRAMES * FRAME_WORDS
+                     ));
+    env.report.check(lock_cycle > marker + FRAME_WORDS, $sformatf(
+                     "%s: sync at cycle %0d, before the second marker at %0d",
+                     what,
+                     lock_cycle,
+                     marker + FRAME_WORDS
+                     ));
+    env.report.note($sformatf(
+                    "%s: first marker at cycle %0d, sync seen at %0d (%0d cycles)",
+                    what,
+                    marker,
+                    lock_cycle,
+                    lock_cycle - marker
+                    ));
+  endtask
+
+  // Bring up the transmitter and lock the receiver at an offset
+  task automatic start_link(int offset, real ratio);
+    int lock_cycle;
+    channel.offset = offset;
+    set_error_ratio(ratio);
+    env.client.enabled = 1'b1;
+    env.gcc.enabled = 1'b1;
+    env.tx_start(CHAN_1X400);
+    wait_lock(6 * FRAME_WORDS, lock_cycle);
+    check_lock($sformatf("offset %0d", offset), env.log.t0_online, lock_cycle);
+  endtask
+
+  // Lock at offsets across the word, each after a receive soft reset
+  task automatic test_rx_lock_offsets();
+    int offsets[$];
+    logic [31:0] status;
+    real ratio;
+    if (!$value$plusargs("RATIO=%f", ratio)) ratio = 1.0e-5;
+    offsets = '{0, 1, 127, 640, 1152, 1279, 0};
+    offsets[$] = 2 + line_random.below(LINE_W - 4);
+    start_link(offsets[0], ratio);
+    for (int i = 1; i < offsets.size(); i++) begin
+      int release_cycle;
+      int lock_cycle;
+      rx_reset(1'b1);
+      channel.offset = offsets[i];
+      env.wait_cycles(line_random.below(FRAME_WORDS));
+      env.apb.read(REG_STATUS, status);
+      env.report.check(status[1:0] == ALIGN_HUNT && !status[STATUS_IN_FRAME], $sformatf(
+                       "cycle %0d: STATUS 0x%08h during RX_SRST, expected hunt and out of frame",
+                       last_access(),
+                       status
+                       ));
+      rx_reset(1'b0);
+      release_cycle = last_access();
+      wait_lock(6 * FRAME_WORDS, lock_cycle);
+      check_lock($sformatf("offset %0d", offsets[i]), release_cycle + 1, lock_cycle);
+      env.apb.read(REG_STATUS, status);
+      env.report.check(!status[STATUS_LOF], $sformatf(
+                       "cycle %0d: STATUS.LOF set after a lock from RX_SRST", last_access()));
+    end
+    env.report.note($sformatf("%0d line errors added by the channel", channel.errors));
+  endtask
+
+  // Move the offset in sync and follow the aligner through loss of frame
+  task automatic lose_and_relock(int n_loss, int new_offset);
+    int change_cycle;
+    int bad_marker;
+    int lof_cycle;
+    int relock_cycle;
+    int last_in_frame;
+    bit saw_loss;
+    logic [31:0] value;
+
+    // Clear the counter and the interrupt bits first
+    env.apb.read(REG_LOF_EVENTS, value);
+    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    env.wait_phase(150);
+    channel.offset = new_offset;
+    change_cycle   = vif.cycle;
+    env.report.note(
+        $sformatf(
+        "offset moved to %0d at cycle %0d with N_LOSS %0d", new_offset, change_cycle, n_loss));
+    polls.delete();
+    poll_status((n_loss + 4) * FRAME_WORDS);
+
+    // The n-th marker after the change is the last bad one
+    bad_marker = first_marker_from(change_cycle) + (n_loss - 1) * FRAME_WORDS;
+    lof_cycle = -1;
+    relock_cycle = -1;
+    last_in_frame = -1;
+    saw_loss = 1'b0;
+    foreach (polls[i]) begin
+      logic [31:0] status;
+      status = polls[i].value;
+      if (lof_cycle < 0 && status[STATUS_IN_FRAME]) begin
+        last_in_frame = polls[i].cycle;
+        if (status[1:0] == ALIGN_LOSS) saw_loss = 1'b1;
+        env.report.check(!status[STATUS_LOF], $sformatf(
+                         "cycle %0d: STATUS.LOF set while in frame (0x%08h)", polls[i].cycle, status
+                         ));
+      end else if (lof_cycle < 0) begin
+        lof_cycle = polls[i].cycle;
+        env.report.check(status[STATUS_LOF] && status[1:0] inside {ALIGN_HUNT, ALIGN_PRESYNC},
+                         $sformatf(
+                         "cycle %0d: STATUS 0x%08h at loss of frame, expected LOF in hunt or presync",
+                         lof_cycle,
+                         status
+                         ));
+      end else if (relock_cycle < 0 && status[1:0] == ALIGN_SYNC) begin
+        relock_cycle = polls[i].cycle;
+        env.report.check(status[STATUS_IN_FRAME] && !status[STATUS_LOF], $sformatf(
+                         "cycle %0d: STATUS 0x%08h at re-lock, expected IN_FRAME and no LOF",
+                         relock_cycle,
+                         status
+                         ));
+      end
+    end
+    env.report.check(n_loss == 1 || saw_loss, "aligner never reported loss before loss of frame");
+    env.report.check(lof_cycle > bad_marker && lof_cycle <= bad_marker + STATE_DELAY, $sformatf(
+                     "loss of frame seen at cycle %0d, expected after bad marker %0d at cycle %0d",
+                     lof_cycle,
+                     n_loss,
+                     bad_marker
+                     ));
+    env.report.check(last_in_frame < bad_marker + STATE_DELAY, $sformatf(
+                     "still in frame at cycle %0d, bad marker %0d at cycle %0d",
+                     last_in_frame,
+                     n_loss,
+                     bad_marker
+                     ));
+    if (lof_cycle >= 0) check_lock("re-lock", lof_cycle, relock_cycle);
+
+    // Count and interrupt status
+    env.apb.read(REG_LOF_EVENTS, value);
+    env.report.check(value == 1, $sformatf(
+                     "cycle %0d: LOF_EVENTS %0d, expected 1", last_access(), value));
+    env.apb.read(REG_LOF_EVENTS, value);
+    env.report.check(value == 0, $sformatf(
+                     "cycle %0d: LOF_EVENTS %0d after its read, expected 0", last_access(), value));
+    env.apb.read(REG_IRQ_STATUS, value);
+    env.report.check(
+        value[IRQ_LOF], $sformatf(
+        "cycle %0d: IRQ_STATUS 0x%08h without bit 5 after loss of frame", last_access(), value));
+  endtask
+
+  task automatic test_rx_lof_relock();
+    logic [31:0] value;
+    int first_irq;
+    int lock_cycle;
+    start_link(37, 0.0);
+
+    // Default N_LOSS of four, interrupt masked
+    lose_and_relock(4, 900);
+    env.report.check(vif.irq === 1'b0, $sformatf("cycle %0d: irq high with IRQ_MASK zero", vif.cycle
+                     ));
+    env.apb.write(REG_IRQ_MASK, 32'h1 << IRQ_LOF);
+    env.wait_cycles(2);
+    env.report.check(vif.irq === 1'b1, $sformatf(
+                     "cycle %0d: irq low with IRQ_STATUS bit 5 enabled", vif.cycle));
+    env.apb.write(REG_IRQ_STATUS, 32'h1 << IRQ_LOF);
+    env.wait_cycles(2);
+    env.report.check(vif.irq === 1'b0, $sformatf(
+                     "cycle %0d: irq high after bit 5 was cleared", vif.cycle));
+    env.apb.read(REG_STATUS, value);
+    env.report.check(!value[STATUS_LOF], $sformatf(
+                     "cycle %0d: STATUS.LOF still set after re-lock (0x%08h)", last_access(), value
+                     ));
+
+    // N_LOSS of one takes effect while out of frame, with the interrupt enabled
+    rx_reset(1'b1);
+    env.apb.write(REG_ALIGN_CFG, 32'h0001_0208);
+    rx_reset(1'b0);
+    wait_lock(6 * FRAME_WORDS, lock_cycle);
+    env.report.check(lock_cycle >= 0, "no lock with N_LOSS of one");
+    lose_and_relock(1, 211);
+    first_irq = -1;
+    foreach (polls[i])
+      if (polls[i].irq === 1'b1) begin
+        first_irq = polls[i].cycle;
+        break;
+      end
+    env.report.check(first_irq >= 0, "irq never rose with bit 5 enabled");
+
+    // Zero is taken as one
+    rx_reset(1'b1);
+    env.apb.write(REG_ALIGN_CFG, 32'h0000_0208);
+    env.apb.read(REG_ALIGN_CFG, value);
+    env.report.check(value == 32'h0000_0208, $sformatf(
+                     "ALIGN_CFG reads 0x%08h, written 0x00000208", value));
+    rx_reset(1'b0);
+    wait_lock(6 * FRAME_WORDS, lock_cycle);
+    env.report.check(lock_cycle >= 0, "no lock with N_LOSS written as zero");
+    lose_and_relock(1, 1279);
+  endtask
+
+  // Hunt with a limit that no marker meets, then raise it while hunting
+  task automatic hunt_then_raise(logic [31:0] strict_cfg, logic [31:0] loose_cfg, int flips);
+    logic [31:0] status;
+    int write_cycle;
+    int lock_cycle;
+    bit left_hunt;
+    rx_reset(1'b1);
+    env.apb.write(REG_ALIGN_CFG, strict_cfg);
+    marker_flips = flips;
+    rx_reset(1'b0);
+    env.report.note($sformatf("ALIGN_CFG 0x%08h with %0d errors in every marker", strict_cfg, flips
+                    ));
+    polls.delete();
+    poll_status(4 * FRAME_WORDS);
+    left_hunt = 1'b0;
+    foreach (polls[i]) if (polls[i].value[1:0] != ALIGN_HUNT) left_hunt = 1'b1;
+    env.report.check(
+        !left_hunt, $sformatf(
+        "aligner left hunt with %0d marker errors under ALIGN_CFG 0x%08h", flips, strict_cfg));
+
+    // Write the new limit in the middle of a frame
+    env.wait_phase(100 + line_random.below(100));
+    env.apb.write(REG_ALIGN_CFG, loose_cfg);
+    write_cycle = last_access();
+    env.report.note($sformatf(
+                    "ALIGN_CFG 0x%08h written at cycle %0d while hunting", loose_cfg, write_cycle));
+    wait_lock(6 * FRAME_WORDS, lock_cycle);
+    check_lock("limit raised in hunt", write_cycle + 1, lock_cycle);
+    env.apb.read(REG_ALIGN_CFG, status);
+    env.report.check(status == loose_cfg, $sformatf(
+                     "ALIGN_CFG reads 0x%08h, written 0x%08h", status, loose_cfg));
+  endtask
+
+  task automatic test_rx_limit_hunt();
+    start_link(300, 0.0);
+    hunt_then_raise(32'h0004_0200, 32'h0004_0208, 2);
+    hunt_then_raise(32'h0004_0203, 32'h0004_0204, 4);
+
+    // A limit above eight counts as eight
+    hunt_then_raise(32'h0004_0207, 32'h0004_020F, 8);
+    marker_flips = 0;
+  endtask
+
+  // PRBS31 checker against inserted line errors
+  task automatic test_rx_prbs();
+    int gap;
+    int frames;
+    int start;
+    int expected_flips;
+    int prbs_frame_start;
+    logic [31:0] value;
+    if (!$value$plusargs("GAP=%d", gap)) gap = 1000;
+    frames = 3;
+    channel.offset = 333;
+
+    // Checker on from reset, generator from frame 1
+    env.tx_reset(1'b1);
+    env.apb.write(REG_ERR_GAP, 32'(gap));
+    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_PRBS_CHK);
+    env.tx_reset(1'b0);
+    env.client.enabled = 1'b1;
+    env.wait_phase(150);
+    env.apb.write(REG_LINE_CFG, (32'h1 << LINE_PRBS_CHK) | (32'h1 << LINE_PRBS_GEN));
+    prbs_frame_start = env.log.t0_online + FRAME_WORDS;
+    prbs_reference = new();
+    prbs_start = prbs_frame_start;
+    env.report.note($sformatf("PRBS generator from cycle %0d", prbs_start));
+
+    // Error-free run
+    env.wait_cycles(prbs_frame_start + PRBS_SETTLE - vif.cycle);
+    env.apb.read(REG_PRBS_ERR, value);
+    env.report.note($sformatf("PRBS_ERR %0d over the switch to PRBS", value));
+    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    start = last_access();
+    env.wait_frames(2, 150);
+    env.apb.read(REG_PRBS_ERR, value);
+    env.report.check(
+        value == 0, $sformatf(
+        "cycles %0d..%0d: PRBS_ERR %0d without line errors, expected 0", start, last_access(), value
+        ));
+    env.apb.read(REG_IRQ_STATUS, value);
+    env.report.check(
+        !value[IRQ_PRBS_ERR], $sformatf(
+        "cycle %0d: IRQ_STATUS 0x%08h, PRBS bit set without errors", last_access(), value));
+    env.report.check(prbs_flips == 0, $sformatf(
+                     "tx_line_data differs from PRBS31 in %0d bits from cycle %0d, first at %0d",
+                     prbs_flips,
+                     prbs_start,
+                     prbs_flip_cycles.size() > 0 ? prbs_flip_cycles[0] : -1
+                     ));
+
+    // Errors over whole frames
+    env.apb.write(REG_LINE_CFG,
+                  (32'h1 << LINE_PRBS_CHK) | (32'h1 << LINE_PRBS_GEN) | (32'h1 << LINE_ERR_RATIO));
+    env.wait_frames(frames, 150);
+    env.apb.write(REG_LINE_CFG, (32'h1 << LINE_PRBS_CHK) | (32'h1 << LINE_PRBS_GEN));
+    env.wait_frames(1, 150);
+    env.apb.read(REG_PRBS_ERR, value);
+    expected_flips = int'((longint'(frames) * BITS_PER_FRAME) / longint'(gap < 100 ? 100 : gap));
+    env.report.note($sformatf(
+                    "G %0d over %0d frames: %0d flips expected, %0d seen on the line, PRBS_ERR %0d",
+                    gap,
+                    frames,
+                    expected_flips,
+                    prbs_flips,
+                    value
+                    ));
+    env.report.check(prbs_flips == expected_flips, $sformatf(
+                     "%0d flipped line bits, expected %0d for G %0d over %0d frames",
+                     prbs_flips,
+                     expected_flips,
+                     gap,
+                     frames
+                     ));
+    env.report.check(value == 32'(3 * expected_flips), $sformatf(
+                     "cycle %0d: PRBS_ERR %0d, expected 3 x %0d = %0d",
+                     last_access(),
+                     value,
+                     expected_flips,
+                     3 * expected_flips
+                     ));
+    env.apb.read(REG_IRQ_STATUS, value);
+    env.report.check(
+        value[IRQ_PRBS_ERR], $sformatf(
+        "cycle %0d: IRQ_STATUS 0x%08h, PRBS bit clear after errors", last_access(), value));
+    env.apb.write(REG_IRQ_MASK, 32'h1 << IRQ_PRBS_ERR);
+    env.wait_cycles(2);
+    env.report.check(vif.irq === 1'b1, $sformatf(
+                     "cycle %0d: irq low with the PRBS bit enabled", vif.cycle));
+
+    // Clean again
+    env.wait_frames(1, 150);
+    env.apb.read(REG_PRBS_ERR, value);
+    env.report.check(value == 0, $sformatf(
+                     "cycle %0d: PRBS_ERR %0d after error insertion stopped", last_access(), value
+                     ));
+  endtask
+
+  // Count cycles of a frame where tx_line_data is not rx_line_data two cycles earlier
+  function automatic int loop_mismatches(int first, int last, output int first_bad);
+    int count;
+    count = 0;
+    first_bad = -1;
+    for (int c = first; c <= last; c++) begin
+      if (!tx_seen.exists(c) || !rx_sent.exists(c - 2) || tx_seen[c] !== rx_sent[c-2]) begin
+        if (first_bad < 0) first_bad = c;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // First transmit frame start after the current cycle
+  function automatic int next_boundary();
+    return env.log.t0_online + FRAME_WORDS * ((vif.cycle - env.log.t0_online) / FRAME_WORDS + 1);
+  endfunction
+
+  task automatic test_rx_line_loopback();
+    int boundary;
+    int off_boundary;
+    int first_bad;
+    int bad;
+    random_source = 1'b1;
+    env.client.enabled = 1'b1;
+    env.tx_start(CHAN_1X400);
+
+    // Loopback from the next frame on
+    env.wait_phase(150);
+    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_LOOPBACK);
+    boundary = next_boundary();
+    env.wait_frames(3, 150);
+    bad = loop_mismatches(boundary, vif.cycle - 1, first_bad);
+    env.report.check(
+        bad == 0, $sformatf(
+        "loopback from cycle %0d: %0d cycles differ, first at %0d", boundary, bad, first_bad));
+    env.report.check(tx_seen[boundary-1] !== rx_sent[boundary-3], $sformatf(
+                     "cycle %0d: loopback already on before word 0 at %0d", boundary - 1, boundary
+                     ));
+    env.report.note($sformatf("loopback checked from cycle %0d to %0d", boundary, vif.cycle - 1));
+
+    // Frames again from the next boundary
+    env.apb.write(REG_LINE_CFG, 32'h0);
+    off_boundary = next_boundary();
+    env.wait_frames(1, 150);
+    bad = loop_mismatches(boundary, off_boundary - 1, first_bad);
+    env.report.check(bad == 0, $sformatf(
+                     "loopback up to cycle %0d: %0d cycles differ, first at %0d",
+                     off_boundary - 1,
+                     bad,
+                     first_bad
+                     ));
+    env.report.check(
+        tx_seen[off_boundary][OH_MARKER_W-1:0] == MARKER, $sformatf(
+        "cycle %0d: no marker on tx_line_data after loopback was switched off", off_boundary));
+
+    // Loopback keeps running through a transmit soft reset
+    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_LOOPBACK);
+    boundary = next_boundary();
+    env.wait_frames(1, 150);
+    env.tx_reset(1'b1);
+    env.wait_cycles(2 * FRAME_WORDS);
+    env.tx_reset(1'b0);
+    env.wait_cycles(FRAME_WORDS);
+    bad = loop_mismatches(boundary, vif.cycle - 1, first_bad);
+    env.report.check(bad == 0, $sformatf(
+                     "loopback through TX_SRST from cycle %0d: %0d cycles differ, first at %0d",
+                     boundary,
+                     bad,
+                     first_bad
+                     ));
+    env.report.note(
+        $sformatf("loopback through TX_SRST checked from cycle %0d to %0d", boundary, vif.cycle - 1
+        ));
+  endtask
+
+  // Write CTRL and read a register in the access that starts in the next cycle
+  task automatic write_then_read(logic [31:0] ctrl, logic [11:0] addr, output logic [31:0] rdata,
+                                 output int write_cycle, output int read_cycle);
+    @(negedge vif.clk);
+    vif.psel = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite = 1'b1;
+    vif.paddr = REG_CTRL;
+    vif.pwdata = ctrl;
+    vif.pstrb = 4'hF;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    @(posedge vif.clk);
+    write_cycle = vif.cycle;
+    @(negedge vif.clk);
+    vif.penable = 1'b0;
+    vif.pwrite  = 1'b0;
+    vif.paddr   = addr;
+    vif.pwdata  = '0;
+    vif.pstrb   = '0;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    @(posedge vif.clk);
+    read_cycle = vif.cycle;
+    rdata = vif.prdata;
+    env.report.check(vif.pready === 1'b1 && vif.pslverr === 1'b0, $sformatf(
+                     "cycle %0d: read of 0x%03h with pready %b pslverr %b",
+                     read_cycle,
+                     addr,
+                     vif.pready,
+                     vif.pslverr
+                     ));
+    @(negedge vif.clk);
+    env.apb.idle();
+  endtask
+
+  task automatic test_rx_srst();
+    logic [31:0] value;
+    int write_cycle;
+    int read_cycle;
+    int lock_cycle;
+    start_link(513, 1.0e-5);
+
+    // Receive soft reset in mid-frame
+    env.wait_phase(77);
+    rx_reset(1'b1);
+    env.wait_cycles(4);
+    env.apb.read(REG_STATUS, value);
+    env.report.check(value[1:0] == ALIGN_HUNT && !value[STATUS_IN_FRAME] && !value[STATUS_LOF],
+                     $sformatf(
+                     "cycle %0d: STATUS 0x%08h during RX_SRST, expected hunt, out of frame, no LOF",
+                     last_access(),
+                     value
+                     ));
+    polls.delete();
+    poll_status(2 * FRAME_WORDS);
+    foreach (polls[i])
+      env.report.check(
+          polls[i].value[1:0] == ALIGN_HUNT, $sformatf(
+          "cycle %0d: aligner in %s during RX_SRST", polls[i].cycle, state_name(polls[i].value[1:0])
+          ));
+    env.report.check(m_client_in_srst == 0, $sformatf(
+                     "m_client_tvalid high in %0d cycles of RX_SRST", m_client_in_srst));
+
+    // Release and read STATUS in the next access
+    env.ctrl[CTRL_RX_SRST] = 1'b0;
+    write_then_read(env.ctrl, REG_STATUS, value, write_cycle, read_cycle);
+    env.report.check(
+        read_cycle == write_cycle + 2, $sformatf(
+        "read after the release completed in cycle %0d, write in %0d", read_cycle, write_cycle));
+    env.report.check(
+        value[1:0] inside {ALIGN_HUNT, ALIGN_PRESYNC} && !value[STATUS_IN_FRAME], $sformatf(
+        "cycle %0d: STATUS 0x%08h right after RX_SRST, expected out of frame", read_cycle, value));
+    wait_lock(6 * FRAME_WORDS, lock_cycle);
+    check_lock("after RX_SRST", write_cycle + 1, lock_cycle);
+
+    // Block reset in mid-traffic, then an access in the first cycle out of reset
+    env.apb.write(REG_ALIGN_CFG, 32'h0002_0305);
+    env.wait_phase(201);
+    env.report.note("rst_n in mid-traffic");
+    env.clock_reset.reset(3);
+    env.apb.read(REG_ID, value);
+    env.report.check(last_access() == env.log.reset_release, $sformatf(
+                     "first access after rst_n completed in cycle %0d, block out of reset from %0d",
+                     last_access(),
+                     env.log.reset_release
+                     ));
+    env.report.check(value == ID_VALUE, $sformatf(
+                     "cycle %0d: ID 0x%08h after rst_n", last_access(), value));
+    env.apb.read(REG_STATUS, value);
+    env.report.check(value[1:0] == ALIGN_HUNT && value[5:2] == 4'h0, $sformatf(
+                     "cycle %0d: STATUS 0x%08h after rst_n", last_access(), value));
+    env.apb.read(REG_ALIGN_CFG, value);
+    env.report.check(value == ALIGN_CFG_RESET, $sformatf(
+                     "cycle %0d: ALIGN_CFG 0x%08h after rst_n", last_access(), value));
+    env.apb.read(REG_LOF_EVENTS, value);
+    env.report.check(value == 0, $sformatf(
+                     "cycle %0d: LOF_EVENTS %0d after rst_n", last_access(), value));
+    wait_lock(6 * FRAME_WORDS, lock_cycle);
+    check_lock("after rst_n", env.log.reset_release, lock_cycle);
+    env.report.check(env.log.reset_port_errors == 0, "handshake signal high during rst_n");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "rx_lock_offsets";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    $display("tb_top_rx %s: seed %0d", test_name, seed);
+    channel = new(seed, 0, 0.0);
+    line_random = new(seed * 4 + 7);
+    random_source = 1'b0;
+    marker_flips = 0;
+    prbs_start = -1;
+    prbs_flips = 0;
+    rx_srst_cycles = 0;
+    m_client_in_srst = 0;
+    env = new(vif, seed, test_name);
+    fork
+      run_line();
+    join_none
+    env.start();
+
+    case (test_name)
+      "rx_lock_offsets": test_rx_lock_offsets();
+      "rx_lof_relock": test_rx_lof_relock();
+      "rx_limit_hunt": test_rx_limit_hunt();
+      "rx_prbs": test_rx_prbs();
+      "rx_line_loopback": test_rx_line_loopback();
+      "rx_srst": test_rx_srst();
+      default: $fatal(1, "tb_top_rx: unknown test %s", test_name);
+    endcase
+
+    $display("tb_top_rx: %0d passed, %0d failed", env.report.passed, env.report.failed);
+    if (env.report.failed != 0 || env.report.passed == 0)
+      $fatal(1, "tb_top_rx %s: failed", test_name);
+    $finish;
+  end
+
+  // Stop a hung test
+  initial begin
+    wait (env != null);
+    repeat (WATCHDOG_CYCLES) @(posedge vif.clk);
+    $display("tb_top_rx: %0d passed, %0d failed", env.report.passed, env.report.failed + 1);
+    $fatal(1, "tb_top_rx %s: watchdog expired after %0d cycles", test_name, WATCHDOG_CYCLES);
+  end
+
+endmodule
