@@ -24,16 +24,32 @@ if [[ ${#entries[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Build each testbench once
-mapfile -t benches < <(printf '%s\n' "${entries[@]}" | awk '{print $2}' | sort -u)
-build_failed=0
-for bench in "${benches[@]}"; do
-  echo "run_tests: building tb_$bench"
-  if ! verilator "${verilator_flags[@]}" -j "$jobs" --top-module "tb_$bench" \
+# Build the testbenches side by side, two compile jobs each
+build_one() {
+  local bench=$1
+  if verilator "${verilator_flags[@]}" -j 2 --top-module "tb_$bench" \
       -Mdir "$build_dir/tb_$bench" -o "Vtb_$bench" -f "dv/tb/$bench/files.f" \
       > "$build_dir/logs/build_$bench.log" 2>&1; then
+    echo "run_tests: built tb_$bench"
+  else
     echo "run_tests: build of tb_$bench failed, see $build_dir/logs/build_$bench.log"
-    tail -20 "$build_dir/logs/build_$bench.log"
+    tail -n 20 "$build_dir/logs/build_$bench.log"
+  fi
+}
+
+mapfile -t benches < <(printf '%s\n' "${entries[@]}" | awk '{print $2}' | sort -u)
+build_jobs=$(( (jobs + 1) / 2 ))
+echo "run_tests: building ${#benches[@]} testbenches, $build_jobs at a time"
+build_failed=0
+for bench in "${benches[@]}"; do
+  build_one "$bench" &
+  while [[ $(jobs -rp | wc -l) -ge $build_jobs ]]; do
+    wait -n
+  done
+done
+wait
+for bench in "${benches[@]}"; do
+  if [[ ! -x "$build_dir/tb_$bench/Vtb_$bench" ]]; then
     build_failed=1
   fi
 done
