@@ -270,7 +270,7 @@ module acf_dec_lane
   always_comb begin
     out_of_range = 1'b0;
     bch_count    = 2'd0;
-    unique case (kind_q5)
+    case (kind_q5)
       LOCATOR_SINGLE: begin
         out_of_range = !position[0].valid;
         bch_count    = 2'd1;
@@ -314,7 +314,7 @@ module acf_dec_lane
   always_comb begin
     // Drop the zero root that a two-error locator carries
     packed_pos = pos_q6;
-    unique case (kind_q6)
+    case (kind_q6)
       LOCATOR_EMPTY: begin
         packed_pos = '0;
       end

@@ -116,7 +116,7 @@ package acf_gf_pkg;
     y_cube = '0;
     for (int unsigned i = 0; i < GF_SIZE; i++) begin
       c = y_cube ^ y;
-      unique case (hits[c])
+      case (hits[c])
         2'd0: table_out[c].root_a = y;
         2'd1: table_out[c].root_b = y;
         default: table_out[c].found = 1'b1;

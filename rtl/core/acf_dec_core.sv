@@ -1,0 +1,89 @@
+// Receive decoding core
+
+module acf_dec_core
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            rx_srst,
+    input  line_word_t                      align_window_pair,
+    input  logic                            align_window_primer,
+    input  gen_write_t                      gen_upd_write,
+    input  logic       [           W_W-1:0] ctl_core_w,
+    input  logic                            ctl_window_fec_bypass,
+    output rx_word_t                        window_deframer_word,
+    output rx_word_t                        window_deframer_next_word,
+    output logic       [  CORR_COUNT_W-1:0] window_ctl_corr_ones,
+    output logic       [  CORR_COUNT_W-1:0] window_ctl_corr_zeros,
+    output logic                            window_ctl_adjusting,
+    output logic                            core_ctl_uncorr_valid,
+    output logic       [UNCORR_COUNT_W-1:0] core_ctl_uncorr_count,
+    output logic       [    DEFERRED_W-1:0] core_ctl_deferred,
+    output logic       [           W_W-1:0] core_ctl_w_in_use
+);
+
+  logic                                          sched_core_flush;
+  logic           [SET_SEL_W-1:0]                sched_upd_forming;
+  slot_state_t                                   sched_upd_slot;
+  set_event_t                                    sched_upd_retire;
+  close_event_t                                  sched_window_close;
+  set_event_t                                    sched_window_clear;
+  fm_queue_view_t [ FM_BANKS-1:0]                window_upd_fm_queue;
+  fm_push_t       [    LANES-1:0][MAX_FLIPS-1:0] upd_window_fm_push;
+  scan_result_t                                  upd_window_scan;
+
+  // Epochs, slots and window bookkeeping
+  acf_iter_sched u_iter_sched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rx_srst           (rx_srst),
+      .gen_upd_write     (gen_upd_write),
+      .ctl_core_w        (ctl_core_w),
+      .sched_core_flush  (sched_core_flush),
+      .sched_upd_forming (sched_upd_forming),
+      .sched_upd_slot    (sched_upd_slot),
+      .sched_upd_retire  (sched_upd_retire),
+      .sched_window_close(sched_window_close),
+      .sched_window_clear(sched_window_clear),
+      .core_ctl_w_in_use (core_ctl_w_in_use)
+  );
+
+  // Set memories, lanes and syndrome queues
+  acf_upd_path u_upd_path (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .gen_upd_write      (gen_upd_write),
+      .sched_core_flush   (sched_core_flush),
+      .sched_upd_forming  (sched_upd_forming),
+      .sched_upd_slot     (sched_upd_slot),
+      .sched_upd_retire   (sched_upd_retire),
+      .window_upd_fm_queue(window_upd_fm_queue),
+      .upd_window_fm_push (upd_window_fm_push),
+      .upd_window_scan    (upd_window_scan),
+      .core_ctl_deferred  (core_ctl_deferred)
+  );
+
+  // Delay line, flip map and output
+  acf_window_mem u_window_mem (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .align_window_pair        (align_window_pair),
+      .align_window_primer      (align_window_primer),
+      .ctl_window_fec_bypass    (ctl_window_fec_bypass),
+      .sched_core_flush         (sched_core_flush),
+      .sched_window_close       (sched_window_close),
+      .sched_window_clear       (sched_window_clear),
+      .upd_window_fm_push       (upd_window_fm_push),
+      .upd_window_scan          (upd_window_scan),
+      .window_upd_fm_queue      (window_upd_fm_queue),
+      .window_deframer_word     (window_deframer_word),
+      .window_deframer_next_word(window_deframer_next_word),
+      .window_ctl_corr_ones     (window_ctl_corr_ones),
+      .window_ctl_corr_zeros    (window_ctl_corr_zeros),
+      .window_ctl_adjusting     (window_ctl_adjusting),
+      .core_ctl_uncorr_valid    (core_ctl_uncorr_valid),
+      .core_ctl_uncorr_count    (core_ctl_uncorr_count)
+  );
+
+endmodule

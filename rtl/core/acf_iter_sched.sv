@@ -1,0 +1,283 @@
+// Iteration scheduler
+
+module acf_iter_sched
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         rx_srst,
+    // Only the valid bit and the pair index are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gen_write_t                   gen_upd_write,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [      W_W-1:0] ctl_core_w,
+    output logic                         sched_core_flush,
+    output logic         [SET_SEL_W-1:0] sched_upd_forming,
+    output slot_state_t                  sched_upd_slot,
+    output set_event_t                   sched_upd_retire,
+    output close_event_t                 sched_window_close,
+    output set_event_t                   sched_window_clear,
+    output logic         [      W_W-1:0] core_ctl_w_in_use
+);
+
+  localparam int unsigned EPOCH_LAST = EPOCH_CYCLES - 1;
+  localparam int unsigned START_PHASE = EPOCH_CYCLES - START_TO_EPOCH;
+  localparam int unsigned FORMING_SWITCH = EPOCH_LEAD + 1;
+  localparam int unsigned SLOT_LAST = SLOT_CYCLES - 1;
+  localparam int unsigned CLOSE_PHASE = DUE_OFFSET - 1;
+  localparam int unsigned EPOCH_COUNT_W = 3;
+  localparam int unsigned EPOCH_COUNT_MAX = (1 << EPOCH_COUNT_W) - 1;
+
+  typedef logic [EPOCH_PHASE_W-1:0] phase_t;
+  typedef logic [SET_SEL_W-1:0] set_sel_t;
+  typedef logic [W_W-1:0] window_t;
+
+  // Step a set index around the memories, offsets below SET_MEMS
+  function automatic set_sel_t set_add(input set_sel_t base, input set_sel_t offset);
+    logic [SET_SEL_W:0] sum;
+    sum = {1'b0, base} + {1'b0, offset};
+    if (sum >= (SET_SEL_W + 1)'(SET_MEMS)) sum = sum - (SET_SEL_W + 1)'(SET_MEMS);
+    return sum[SET_SEL_W-1:0];
+  endfunction
+
+  function automatic set_sel_t set_sub(input set_sel_t base, input set_sel_t offset);
+    logic [SET_SEL_W:0] sum;
+    sum = {1'b0, base} + (SET_SEL_W + 1)'(SET_MEMS) - {1'b0, offset};
+    if (sum >= (SET_SEL_W + 1)'(SET_MEMS)) sum = sum - (SET_SEL_W + 1)'(SET_MEMS);
+    return sum[SET_SEL_W-1:0];
+  endfunction
+
+  // Slots of an epoch, as a constant table
+  typedef logic [W_MAX:0][DEC_SLOT_W:0] slot_count_table_t;
+
+  function automatic slot_count_table_t slot_count_table();
+    slot_count_table_t table_value;
+    for (int unsigned w = 0; w <= W_MAX; w++) begin
+      table_value[w] = (DEC_SLOT_W + 1)'(slots_in_epoch(w));
+    end
+    return table_value;
+  endfunction
+
+  localparam slot_count_table_t SLOT_COUNT = slot_count_table();
+
+  logic running_q;
+  phase_t phase_q;
+  logic [EPOCH_COUNT_W-1:0] epoch_count_q;
+  set_sel_t epoch_set_q;
+  set_sel_t forming_q;
+  window_t window_q;
+  set_sel_t oldest_q;
+  logic oldest_first_q;
+  set_sel_t retire_first_q;
+  logic [RETIRE_CNT_W-1:0] retire_count_q;
+
+  slot_state_t slot_q;
+  set_sel_t slot_offset_q;
+
+  logic start;
+  logic epoch_start;
+  logic phase_last;
+  phase_t phase_next;
+  window_t window_limit;
+  window_t window_new;
+  logic growth_new;
+  set_sel_t oldest_new;
+  logic oldest_first_new;
+  logic [RETIRE_CNT_W-1:0] retire_count_new;
+  slot_state_t slot_first;
+  slot_state_t slot_next;
+  set_sel_t slot_offset_next;
+  set_sel_t set_next;
+  logic slot_final;
+  logic [DEC_SLOT_W:0] slot_following;
+  phase_t retire_offset;
+  logic retire_next;
+  set_event_t retire_event_next;
+  close_event_t close_event_next;
+  set_event_t clear_event_next;
+
+  // Flush and start
+  assign sched_core_flush = rx_srst | (running_q & ~gen_upd_write.valid);
+  assign start = ~running_q & ~rx_srst & gen_upd_write.valid & (gen_upd_write.pair == '0);
+
+  // Step the epoch phase
+  assign epoch_start = running_q & (phase_q == '0);
+  assign phase_last = (phase_q == phase_t'(EPOCH_LAST));
+  assign phase_next = phase_last ? '0 : phase_q + 1'b1;
+
+  // Adopt W at the epoch start
+  always_comb begin
+    window_limit = ctl_core_w;
+    if (ctl_core_w < window_t'(W_MIN)) window_limit = window_t'(W_MIN);
+    if (ctl_core_w > window_t'(W_MAX)) window_limit = window_t'(W_MAX);
+    window_new = (window_limit > window_q) ? window_q + 1'b1 : window_limit;
+    growth_new = (window_new > window_q);
+    oldest_new = set_sub(epoch_set_q, set_sel_t'(window_new - 1'b1));
+    oldest_first_new = (epoch_count_q == EPOCH_COUNT_W'(window_new));
+    retire_count_new = RETIRE_CNT_W'(window_q + 1'b1 - window_new);
+  end
+
+  // Epoch registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q      <= 1'b0;
+      phase_q        <= '0;
+      epoch_count_q  <= '0;
+      epoch_set_q    <= '0;
+      window_q       <= '0;
+      oldest_q       <= '0;
+      oldest_first_q <= 1'b0;
+      retire_first_q <= '0;
+      retire_count_q <= '0;
+    end else if (sched_core_flush) begin
+      running_q      <= 1'b0;
+      phase_q        <= '0;
+      epoch_count_q  <= '0;
+      epoch_set_q    <= '0;
+      window_q       <= '0;
+      oldest_q       <= '0;
+      oldest_first_q <= 1'b0;
+      retire_first_q <= '0;
+      retire_count_q <= '0;
+    end else if (start) begin
+      running_q      <= 1'b1;
+      phase_q        <= phase_t'(START_PHASE + 1);
+      epoch_count_q  <= EPOCH_COUNT_W'(1);
+      epoch_set_q    <= set_sel_t'(1);
+      window_q       <= window_t'(1);
+      oldest_q       <= set_sel_t'(1);
+      oldest_first_q <= 1'b1;
+      retire_first_q <= '0;
+      retire_count_q <= '0;
+    end else if (running_q) begin
+      phase_q <= phase_next;
+      if (phase_last) begin
+        epoch_set_q <= set_add(epoch_set_q, set_sel_t'(1));
+        if (epoch_count_q != EPOCH_COUNT_W'(EPOCH_COUNT_MAX)) epoch_count_q <= epoch_count_q + 1'b1;
+      end
+      if (epoch_start) begin
+        window_q       <= window_new;
+        oldest_q       <= oldest_new;
+        oldest_first_q <= oldest_first_new;
+        retire_first_q <= oldest_q;
+        retire_count_q <= retire_count_new;
+      end
+    end
+  end
+
+  // Switch the forming memory after the last write of the previous set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forming_q <= set_sel_t'(1);
+    end else if (sched_core_flush) begin
+      forming_q <= set_sel_t'(1);
+    end else if (running_q && phase_next == phase_t'(FORMING_SWITCH)) begin
+      forming_q <= set_add(forming_q, set_sel_t'(1));
+    end
+  end
+
+  assign sched_upd_forming = forming_q;
+
+  // Form slot 0 from the window adopted in this cycle
+  always_comb begin
+    slot_first          = '0;
+    slot_first.active   = 1'b1;
+    slot_first.decoded  = oldest_new;
+    slot_first.backward = set_sub(oldest_new, set_sel_t'(1));
+    slot_first.forward  = set_add(oldest_new, set_sel_t'(1));
+    if (oldest_first_new) slot_first.column_kind = FLIP_OWN;
+    else if (growth_new) slot_first.column_kind = FLIP_DROP;
+    else slot_first.column_kind = FLIP_APPLY;
+  end
+
+  // Advance to the next slot
+  always_comb begin
+    slot_following = {1'b0, slot_q.slot} + 1'b1;
+    slot_final = (slot_following == SLOT_COUNT[window_q]);
+    slot_offset_next = (slot_offset_q == set_sel_t'(window_q - 2'd2)) ? '0 : slot_offset_q + 1'b1;
+    set_next = set_add(oldest_q, slot_offset_next);
+
+    slot_next = slot_q;
+    if (epoch_start) begin
+      slot_next = slot_first;
+      slot_next.phase = DEC_SLOT_PHASE_W'(1);
+    end else if (slot_q.active && slot_q.phase == DEC_SLOT_PHASE_W'(SLOT_LAST)) begin
+      if (slot_final) begin
+        slot_next = '0;
+      end else begin
+        slot_next.slot = slot_following[DEC_SLOT_W-1:0];
+        slot_next.phase = '0;
+        slot_next.decoded = set_next;
+        slot_next.backward = set_sub(set_next, set_sel_t'(1));
+        slot_next.forward = set_add(set_next, set_sel_t'(1));
+        if (slot_offset_next != '0) slot_next.column_kind = FLIP_APPLY;
+        else if (oldest_first_q) slot_next.column_kind = FLIP_OWN;
+        else slot_next.column_kind = FLIP_DROP;
+      end
+    end else if (slot_q.active) begin
+      slot_next.phase = slot_q.phase + 1'b1;
+    end
+  end
+
+  // Slot registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q        <= '0;
+      slot_offset_q <= '0;
+    end else if (sched_core_flush) begin
+      slot_q        <= '0;
+      slot_offset_q <= '0;
+    end else if (running_q) begin
+      slot_q <= slot_next;
+      if (epoch_start) begin
+        slot_offset_q <= '0;
+      end else if (slot_q.active && slot_q.phase == DEC_SLOT_PHASE_W'(SLOT_LAST)) begin
+        slot_offset_q <= slot_offset_next;
+      end
+    end
+  end
+
+  // Slot 0 reads in the cycle that adopts W, so its state bypasses the registers there.
+  assign sched_upd_slot = epoch_start ? slot_first : slot_q;
+
+  // Retire, close and clear events for the next cycle
+  always_comb begin
+    retire_offset = phase_next - phase_t'(SCAN_OFFSET);
+    retire_next = (phase_next >= phase_t'(SCAN_OFFSET))
+        && (retire_offset < phase_t'(retire_count_q));
+
+    retire_event_next = '0;
+    retire_event_next.valid = retire_next;
+    retire_event_next.index = set_add(retire_first_q, retire_offset[SET_SEL_W-1:0]);
+
+    close_event_next = '0;
+    close_event_next.valid = (phase_next == phase_t'(CLOSE_PHASE)) && (retire_count_q != '0);
+    close_event_next.first = retire_first_q;
+    close_event_next.count = retire_count_q;
+
+    clear_event_next = '0;
+    clear_event_next.valid = phase_last;
+    clear_event_next.index = epoch_set_q;
+  end
+
+  // Event registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_upd_retire   <= '0;
+      sched_window_close <= '0;
+      sched_window_clear <= '0;
+    end else if (sched_core_flush || !running_q) begin
+      sched_upd_retire   <= '0;
+      sched_window_close <= '0;
+      sched_window_clear <= '0;
+    end else begin
+      sched_upd_retire   <= retire_event_next;
+      sched_window_close <= close_event_next;
+      sched_window_clear <= clear_event_next;
+    end
+  end
+
+  assign core_ctl_w_in_use = window_q;
+
+endmodule

@@ -1,0 +1,75 @@
+// Set memory
+
+module acf_set_mem
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+  import acf_upd_path_pkg::*;
+(
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            mem_clear,
+    input  logic        [   ISSUE_IDX_W-1:0]                mem_read_issue,
+    output syn_t        [         LANES-1:0]                mem_read_data,
+    input  bank_write_t [     SET_BANKS-1:0]                mem_write,
+    output logic        [SET_BANK_WORDS-1:0][SET_BANKS-1:0] mem_nonzero
+);
+
+  localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
+
+  syn_t [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_data_q;
+  logic [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_valid_q;
+  logic [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_nonzero_q;
+
+  logic [QUARTER_W-1:0] read_quarter;
+  logic [SET_BANK_WORD_W-1:0] read_word;
+
+  // Read one word of 16 adjacent banks
+  assign read_quarter = mem_read_issue[QUARTER_W-1:0];
+  assign read_word = mem_read_issue[ISSUE_IDX_W-1:QUARTER_W];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      mem_read_data[lane] = '0;
+      for (int word = 0; word < SET_BANK_WORDS; word++) begin
+        if (read_word == SET_BANK_WORD_W'(word)
+            && word_valid_q[{read_quarter, LANE_IDX_W'(lane)}][word]) begin
+          mem_read_data[lane] = word_data_q[{read_quarter, LANE_IDX_W'(lane)}][word];
+        end
+      end
+    end
+  end
+
+  // XOR-write the data, an invalid word counts as zero
+  for (genvar bank = 0; bank < SET_BANKS; bank++) begin : g_bank
+    for (genvar word = 0; word < SET_BANK_WORDS; word++) begin : g_word
+      logic selected;
+      syn_t updated;
+
+      assign selected = mem_write[bank].valid && mem_write[bank].word == SET_BANK_WORD_W'(word);
+      assign updated = (word_valid_q[bank][word] ? word_data_q[bank][word] : '0)
+          ^ mem_write[bank].delta;
+
+      always_ff @(posedge clk) begin
+        if (selected) begin
+          word_data_q[bank][word] <= updated;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          word_valid_q[bank][word]   <= 1'b0;
+          word_nonzero_q[bank][word] <= 1'b0;
+        end else if (mem_clear) begin
+          word_valid_q[bank][word]   <= 1'b0;
+          word_nonzero_q[bank][word] <= 1'b0;
+        end else if (selected) begin
+          word_valid_q[bank][word]   <= 1'b1;
+          word_nonzero_q[bank][word] <= (updated != '0);
+        end
+      end
+
+      assign mem_nonzero[word][bank] = word_nonzero_q[bank][word];
+    end
+  end
+
+endmodule

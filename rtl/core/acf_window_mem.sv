@@ -1,0 +1,132 @@
+// Window memory
+
+module acf_window_mem
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+  import acf_window_mem_pkg::*;
+(
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  line_word_t                                         align_window_pair,
+    input  logic                                               align_window_primer,
+    input  logic                                               ctl_window_fec_bypass,
+    input  logic                                               sched_core_flush,
+    input  close_event_t                                       sched_window_close,
+    input  set_event_t                                         sched_window_clear,
+    input  fm_push_t       [         LANES-1:0][MAX_FLIPS-1:0] upd_window_fm_push,
+    input  scan_result_t                                       upd_window_scan,
+    output fm_queue_view_t [      FM_BANKS-1:0]                window_upd_fm_queue,
+    output rx_word_t                                           window_deframer_word,
+    output rx_word_t                                           window_deframer_next_word,
+    output logic           [  CORR_COUNT_W-1:0]                window_ctl_corr_ones,
+    output logic           [  CORR_COUNT_W-1:0]                window_ctl_corr_zeros,
+    output logic                                               window_ctl_adjusting,
+    output logic                                               core_ctl_uncorr_valid,
+    output logic           [UNCORR_COUNT_W-1:0]                core_ctl_uncorr_count
+);
+
+  out_read_t read_q;
+  logic seq_start;
+  logic [SET_SEL_W-1:0] seq_start_slot;
+  logic [BLOCK_SLOTS-1:0] table_due;
+  logic [BLOCK_SLOTS-1:0][GAIN_W-1:0] table_waited;
+  logic [SET_SEL_W-1:0] merge_table_slot;
+  block_info_t table_read_info;
+  logic [DL_ENTRY_W-1:0] delay_read_data;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0] map_tag_q1;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word;
+
+  // These show the buffer and bank state to the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DL_BANKS-1:0] delay_buffer_valid;
+  logic [DL_BANKS-1:0] delay_buffer_load;
+  logic [FM_BANKS-1:0] map_inflight;
+  logic [FM_BANKS-1:0] map_ram_en;
+  logic [FM_BANKS-1:0] map_ram_we;
+  logic [FM_BANKS-1:0][FM_ADDR_W-1:0] map_ram_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Output schedule
+  acf_out_seq u_out_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_flush         (sched_core_flush),
+      .sched_window_close(sched_window_close),
+      .table_due         (table_due),
+      .table_waited      (table_waited),
+      .seq_start         (seq_start),
+      .seq_start_slot    (seq_start_slot),
+      .seq_read_q        (read_q)
+  );
+
+  // Due blocks, flags and counts
+  acf_block_table u_block_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .table_flush       (sched_core_flush),
+      .sched_window_close(sched_window_close),
+      .upd_window_scan   (upd_window_scan),
+      .table_start       (seq_start),
+      .table_start_slot  (seq_start_slot),
+      .table_read_slot   (merge_table_slot),
+      .table_due         (table_due),
+      .table_waited      (table_waited),
+      .table_read_info   (table_read_info)
+  );
+
+  // Raw row pairs
+  acf_delay_line u_delay_line (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .delay_flush        (sched_core_flush),
+      .align_window_pair  (align_window_pair),
+      .align_window_primer(align_window_primer),
+      .delay_read         (read_q.dl_read),
+      .delay_read_entry   (read_q.dl_entry),
+      .delay_read_data    (delay_read_data),
+      .delay_buffer_valid (delay_buffer_valid),
+      .delay_buffer_load  (delay_buffer_load)
+  );
+
+  // Flip-map queues, RAMs and tags
+  acf_flip_map u_flip_map (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .map_flush          (sched_core_flush),
+      .upd_window_fm_push (upd_window_fm_push),
+      .sched_window_clear (sched_window_clear),
+      .map_read           (read_q),
+      .window_upd_fm_queue(window_upd_fm_queue),
+      .map_tag_q1         (map_tag_q1),
+      .map_forward_q1     (map_forward_q1),
+      .map_ram_word       (map_ram_word),
+      .map_inflight       (map_inflight),
+      .map_ram_en         (map_ram_en),
+      .map_ram_we         (map_ram_we),
+      .map_ram_addr       (map_ram_addr)
+  );
+
+  // Corrected output
+  acf_out_merge u_out_merge (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .merge_flush              (sched_core_flush),
+      .merge_read               (read_q),
+      .ctl_window_fec_bypass    (ctl_window_fec_bypass),
+      .delay_read_data          (delay_read_data),
+      .map_tag_q1               (map_tag_q1),
+      .map_forward_q1           (map_forward_q1),
+      .map_ram_word             (map_ram_word),
+      .merge_table_slot         (merge_table_slot),
+      .table_read_info          (table_read_info),
+      .window_deframer_word     (window_deframer_word),
+      .window_deframer_next_word(window_deframer_next_word),
+      .window_ctl_corr_ones     (window_ctl_corr_ones),
+      .window_ctl_corr_zeros    (window_ctl_corr_zeros),
+      .window_ctl_adjusting     (window_ctl_adjusting),
+      .core_ctl_uncorr_valid    (core_ctl_uncorr_valid),
+      .core_ctl_uncorr_count    (core_ctl_uncorr_count)
+  );
+
+endmodule
