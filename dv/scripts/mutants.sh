@@ -23,32 +23,21 @@ declare -A unit_list=(
   [client_rx]=rtl/rx/acf_client_rx.f
 )
 declare -A unit_test=(
-  [client_tx]=tx_100g
-  [tx_framer]=tx_gcc
-  [stc_encoder]=stc_encoder_model
-  [line_stage]=tx_err_ratio
-  [ctl]=apb_regs
-  [frame_aligner]=frame_aligner_threshold
-  [syn_gen]=syn_gen_random
-  [dec_lane]=dec_lane_vectors
-  [rx_deframer]=deframer_mode_errors
-  [client_rx]=none
+  [client_tx]="tx_100g|tx_chan_change|tx_inactive"
+  [tx_framer]="tx_gcc|tx_400g"
+  [stc_encoder]="stc_encoder_model|stc_encoder_galois"
+  [line_stage]="tx_err_ratio|tx_err_burst|tx_prbs"
+  [ctl]="apb_regs|tx_chan_change"
+  [frame_aligner]="frame_aligner_threshold|frame_aligner_loss"
+  [syn_gen]="syn_gen_random|syn_gen_encoded"
+  [dec_lane]="dec_lane_vectors|dec_lane_random"
+  [rx_deframer]="deframer_mode_errors|deframer_gcc_drop|deframer_gcc_srst|deframer_chan_relock"
+  [client_rx]="none"
 )
 
 # Fixed operator list: pattern and replacement, tried in this order
-operators=(
-  ' == | != '
-  ' != | == '
-  ' && | || '
-  ' || | && '
-  ' >= | > '
-  ' + | - '
-  ' - | + '
-  ' ^ | | '
-  ' & | | '
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-)
+op_old=(' == ' ' != ' ' && ' ' || ' ' >= ' ' + ' ' - ' ' ^ ' ' & ' "1'b1" "1'b0")
+op_new=(' != ' ' == ' ' || ' ' && ' ' > ' ' - ' ' + ' ' | ' ' | ' "1'b0" "1'b1")
 control_words='valid|ready|state|_en\b|enable|count|ptr|sof|last|full|empty|start|load|srst|pop|push|hit|sel|lock|drop|flush|fsm|armed|match|busy|run'
 
 draw() {
@@ -63,8 +52,9 @@ draw() {
         while IFS= read -r numbered; do
           local number=${numbered%%:*}
           local text=${numbered#*:}
-          for op in "${operators[@]}"; do
-            if [[ "$text" == *"${op%%|*}"* ]]; then
+          local old
+          for old in "${op_old[@]}"; do
+            if [[ "$text" == *"$old"* ]]; then
               printf '%s\t%s\t%s\n' "$unit" "$file" "$number"
               break
             fi
@@ -72,18 +62,21 @@ draw() {
         done
     done
   done | sort > "$candidates"
-  local control=0 data=0 id
-  id=$(grep -v '^#' "$table" 2>/dev/null | wc -l)
+  local control data id
+  control=$(grep -v '^#' "$table" 2>/dev/null | awk -F'\t' '$5 == "control"' | wc -l)
+  data=$(grep -v '^#' "$table" 2>/dev/null | awk -F'\t' '$5 == "data"' | wc -l)
+  id=$(grep -v '^#' "$table" 2>/dev/null | cut -f1 | tr -d M | sort -n | tail -1)
+  id=$((10#${id:-0}))
   shuf --random-source=<(yes arcata) "$candidates" | while IFS=$'\t' read -r unit file number; do
     [[ $((control + data)) -ge 30 ]] && break
-    local text class op old new
+    local text class i old new
     text=$(sed -n "${number}p" "$file")
     if echo "$text" | grep -Eq "$control_words"; then class=control; else class=data; fi
     [[ $class == control && $control -ge 15 ]] && continue
     [[ $class == data && $data -ge 15 ]] && continue
-    for op in "${operators[@]}"; do
-      old=${op%%|*}
-      new=${op#*|}
+    for i in "${!op_old[@]}"; do
+      old=${op_old[$i]}
+      new=${op_new[$i]}
       if [[ "$text" == *"$old"* ]]; then
         id=$((id + 1))
         [[ $class == control ]] && control=$((control + 1)) || data=$((data + 1))
@@ -97,46 +90,61 @@ draw() {
   echo "mutants: table has $(grep -v "^#" "$table" | wc -l) rows"
 }
 
+# Apply one mutant to a copy and run its test
+run_row() {
+  local id=$1 unit=$2 file=$3 number=$4 class=$5 old=$6 new=$7 test=$8
+  local copy="$build_dir/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv "$copy/"
+  if [[ "$(sed -n "${number}p" "$copy/$file")" != "$old" ]]; then
+    echo "GONE $id line $file:$number no longer holds its old text"
+    return
+  fi
+  python3 -c 'import sys
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+lines[number - 1] = new
+open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
+  if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 dv/scripts/run_tests.sh > run.log 2>&1); then
+    echo "SURVIVED $id ($unit, $class) against $test"
+  elif grep -q "build of tb_.* failed" "$copy/run.log"; then
+    echo "NOBUILD $id ($unit, $class) does not build"
+  else
+    echo "KILLED $id ($unit, $class) by $test"
+    rm -rf "$copy"
+  fi
+}
+
 run() {
-  local rows killed=0 survived=0 skipped=0
+  local rows results skipped=0
   mapfile -t rows < <(grep -v '^#' "$table")
   mkdir -p "$build_dir"
+  results="$build_dir/results.txt"
+  : > "$results"
+  local parallel=$(( (jobs + 1) / 2 )) running=0
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id unit file number class old new test <<< "$row"
     if ! grep -qx "$unit" "$active"; then
       skipped=$((skipped + 1))
       continue
     fi
-    local copy="$build_dir/$id"
-    rm -rf "$copy"
-    mkdir -p "$copy"
-    cp -r rtl dv "$copy/"
-    if [[ "$(sed -n "${number}p" "$copy/$file")" != "$old" ]]; then
-      echo "mutants: $id line $file:$number no longer holds its old text"
-      survived=$((survived + 1))
-      continue
-    fi
-    python3 -c 'import sys
-path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-lines[number - 1] = new
-open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
     echo "mutants: $id ($unit, $class) against $test"
-    if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=$jobs dv/scripts/run_tests.sh > run.log 2>&1); then
-      echo "mutants: $id SURVIVED"
-      survived=$((survived + 1))
-    elif grep -q "build of tb_.* failed" "$copy/run.log"; then
-      echo "mutants: $id does not build"
-      survived=$((survived + 1))
-    else
-      echo "mutants: $id killed"
-      killed=$((killed + 1))
-      rm -rf "$copy"
+    run_row "$id" "$unit" "$file" "$number" "$class" "$old" "$new" "$test" >> "$results" &
+    running=$((running + 1))
+    if [[ $running -ge $parallel ]]; then
+      wait -n
+      running=$((running - 1))
     fi
   done
+  wait
+  sort "$results" | sed 's/^/mutants: /'
+  local killed survived
+  killed=$(grep -c '^KILLED' "$results")
+  survived=$(grep -c -v '^KILLED' "$results")
   echo "mutants: $skipped rows of units not yet in the run"
   echo "mutants: $killed passed, $survived failed"
-  [[ $survived -eq 0 ]]
+  [[ $survived -eq 0 && $killed -gt 0 ]]
 }
 
 case "${1:-}" in
