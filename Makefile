@@ -3,10 +3,15 @@
 SHELL := /bin/bash
 TOP := acf_top
 RTL_LIST := rtl/acf.f
+CORE_TOP := acf_dec_core
+CORE_LIST := rtl/core/acf_dec_core.f
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint test elab vectors mutants clean
+UNIT ?= acf_dec_lane
+UNIT_LIST ?= rtl/core/acf_dec_lane.f
+
+.PHONY: all lint test elab vectors mutants unit-synth clean
 
 all: lint elab test
 
@@ -16,6 +21,10 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_LIST)
 	@echo "lint: slang on $(TOP)"
 	slang --top $(TOP) -f $(RTL_LIST) -Wextra --error-limit=0 -Werror
+	@echo "lint: verilator -Wall on $(CORE_TOP), not yet instantiated in $(TOP)"
+	verilator --lint-only -Wall --top-module $(CORE_TOP) -f $(CORE_LIST)
+	@echo "lint: slang on $(CORE_TOP)"
+	slang --top $(CORE_TOP) -f $(CORE_LIST) -Wextra --error-limit=0 -Werror
 
 # Run the self-checking tests from the test list
 test:
@@ -34,6 +43,12 @@ vectors:
 # Run the mutants of the units whose tests pass
 mutants:
 	BUILD_DIR=$(BUILD_DIR)/mutants JOBS=$(JOBS) dv/scripts/mutants.sh run
+
+# Synthesize one unit for ASAP7 and time it before placement
+unit-synth:
+	@mkdir -p $(BUILD_DIR)/syn/$(UNIT)
+	UNIT=$(UNIT) UNIT_LIST=$(UNIT_LIST) yosys -q -l $(BUILD_DIR)/syn/$(UNIT)/synth.log -c syn/unit_synth.tcl
+	UNIT=$(UNIT) sta -no_splash -exit syn/unit_sta.tcl | tee $(BUILD_DIR)/syn/$(UNIT)/sta.log
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -2,6 +2,109 @@
 Arcata-FEC architecture
 =======================
 
+Arcata-FEC runs on one clock, ``clk``, at 333.33 MHz. The transmit path turns
+the client stream into one 1,280-bit line word every cycle. The receive path
+finds the frame in the line stream, decodes it iteratively over a window of W
+blocks and returns the client stream. This document describes how each unit
+does its job. The ports, the frame and the registers are in the interface
+specification.
+
+Transmit path
+=============
+
+The transmit path is a fixed pipeline that moves one line word every cycle.
+Each stage passes the word index, the start-of-frame flag and the frame's
+transmit mode along with the data, and a stage uses the mode it receives with
+its own word 0, so every stage switches on the same frame.
+
+Client adapter
+--------------
+
+The client adapter owns the transmit word counter. Each channel has a
+two-word FIFO, and a word is taken into the FIFO of its ``tdest``. The slot
+multiplexer takes at most one word a cycle, because a line word of 1,212
+information bits can hold the start of at most one 1,280-bit client word. It
+pops slot j a fixed number of cycles before line word k(j), the first that
+carries the slot, which keeps the transmit latency constant. The gearbox
+holds the unsent remainder of the last client word and shifts the next one in
+behind it, and it leaves information bits 0..3,839 of the frame empty for the
+framer.
+
+Framer
+------
+
+The framer fills the overhead and scrambles. GCC bytes are double-buffered: a
+fill buffer takes bytes from ``s_gcc`` while the frame buffer of the previous
+snapshot is being sent. The snapshot is taken when the framer receives word 0
+of a frame, and the GCC field lies in words 0 and 1. The scrambler produces
+1,212 keystream bits a cycle from a 31-bit state with constant XOR masks. Its
+state at word 0 is a constant chosen so that the sequence is in the all-ones
+state at information bit 128.
+
+Staircase encoder
+-----------------
+
+The encoder keeps two banks of 640 column remainders of 34 bits, each a
+33-bit BCH remainder and a parity bit. As row pair k of block B_t streams
+past, the parity of rows 2k and 2k+1 is formed from the stored remainders of
+columns 2k and 2k+1 of B_(t-1) and a constant XOR network over the 606
+information bits of each row. The whole row pair, parity included, is then
+added into the remainders of B_t, each bit through the constant x^(1278-i)
+mod g(x) of its row i. At the block boundary the banks swap roles, so no block
+is stored and no transpose is needed.
+
+Line stage
+----------
+
+The line stage takes its settings at word 0 of each frame, replaces the word
+with the line PRBS when the generator is on, flips the error bits and drives
+``tx_line_data`` from a register. The error positions of a word are the
+current offset plus multiples of the gap, and 14 multiples always reach past
+the word for a gap of at least 100, so the next offset is found in the same
+cycle. On the receive side the line stage registers ``rx_line_data`` for the
+aligner and runs the PRBS checker with a two-stage population count.
+
+Receive front end
+=================
+
+Aligner
+-------
+
+The aligner keeps the last two line words and searches all 1,280 offsets of
+the older one in three register stages. Each 4-bit nibble value of the marker
+is decoded once per bit position and shared by every offset that needs it, so
+an offset costs only the AND of its nibble matches and a 16-input count of
+exact chunks. A binary tree picks the lowest offset with at least 8 exact
+chunks, and the 128 bits there are selected and their errors counted per chunk
+for the comparison with T. The state machine samples T, N_LOCK and N_LOSS in
+the cycle it uses them. Once locked, a 1,280-bit shifter in one stage takes
+the row pair at the locked offset from the two words, and a word counter
+numbers the row pairs. The search registers load only in hunt.
+
+Syndrome generator
+------------------
+
+The generator forms the row syndromes of both rows of a row pair with two
+constant XOR networks over 640 bits each and adds the previous block's column
+partial syndromes of the same two columns, read from the shadow bank. In the
+same pass it adds each bit of the row pair into its column accumulator through
+the constant S(i) of the row. The accumulators restart at every word 0, so a
+break in the aligned stream needs no clearing, and the aligner marks the
+first block after each gap as the primer, for which no write is made. The
+latency is 3 cycles (``GEN_LAT``).
+
+Deframer and client adapter
+---------------------------
+
+The deframer descrambles with the same keystream generator as the framer,
+extracts the overhead of each output frame, deletes the parity columns and
+passes 1,212 information bits per row pair to the client adapter. It decides
+the channelization of each frame by the rules of the interface specification
+and keeps the GCC bytes in a 512-byte FIFO of flip-flops. The client adapter's
+gearbox collects payload bits and emits a client word in the cycle its last
+bit arrives, with ``tdest`` from the frame's channelization. Each takes 2
+cycles.
+
 Receive decoding core
 =====================
 
@@ -522,6 +625,15 @@ drops every queue and in-flight entry, ignores lane results in flight and
 leaves the core idle. ``window_deframer_word`` is low from the cycle after the
 flush, even in the middle of a frame, and the rest of that frame is never
 output and never counted.
+
+A few further rules hold at the edges of these cases. A W outside 2..6 is
+taken as the nearest limit when the core takes it. While idle, the core starts
+only on a generator write of pair 0 with ``rx_srst`` low, and other writes
+are ignored. A flush cycle has no effect of its own: no lane is accepted or
+deferred, no write lands, a generator write in it is dropped and a retire scan
+in it gives no result. ``core_ctl_deferred`` is 0 in the cycle after a flush,
+and the core is idle from then on. ``core_ctl_w_in_use`` shows w_m from
+E_m + 1 to E_(m+1), 1 during epoch 1 and 0 while idle.
 
 Window memory
 -------------

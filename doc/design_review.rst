@@ -22,32 +22,32 @@ that would fail on the old plan. A test that does not exist yet is marked
      - A 16-bit burst along one row gives 16 column codewords one error each at the same row, so all their crossing updates aim at one queue. With a queue depth of 4, most lanes were deferred and 11 bits stayed wrong at W = 2.
      - Data corruption
      - Queue entries merge per target word, within an issue cycle and with entries already queued. Acceptance counts entries, and flip-map segment banks rotate with the row pair.
-     - Not written: row bursts of 16, 96 and 640 bits at W = 2 and W = 6, corrected completely, matching the model, with no deferred lane
+     - Model only: ``rx_model_burst_16``, ``rx_model_burst_96`` and ``rx_model_burst_640`` correct every burst with no deferred lane for W = 2 to 6 when the bursts are in non-adjacent blocks. At W = 2 two bursts in adjacent blocks leave their crossing bit. The RTL comparison is not written
    * - DR-2
      - At W = 2 a slot-0 flip into row pair 0 of the outgoing block had its flip-map word read, but its write was pushed one cycle by the output read. The output saw the old word and no queued entry.
      - Data corruption
      - The output merge also forwards a read-modify-write that has read its word and not yet written it.
-     - Not written: a flip-map update placed one and two cycles before its output read at W = 2, compared with the model
+     - Not written: a flip-map update placed one and two cycles before its output read at W = 2, compared with the model. The model runs so far never produced the in-flight case
    * - DR-3
      - A slot-0 flip into the outgoing block has its crossing codeword in set m-W, which the plan had already dropped, so that stored syndrome no longer matched the data.
      - Invariant broken, wrong m_client_tuser
      - Seven set memories. Set m-W retires after slot 0 has drained, is scanned once for the uncorrectable count and m_client_tuser, and is then freed.
-     - Not written: the syndrome invariant over every stored set including the retiring one, and tuser and the uncorrectable count against the model where frames fail
+     - Model only: the ``rx_model_ratio_*`` tests check the syndrome invariant over every stored set including the retiring one. The RTL comparison of tuser and the uncorrectable count is not written
    * - DR-4
      - The first block after lock has no previous block, so its row codewords were delivered undecoded, with about 60 errors at 1e-3.
      - Corrupted frame at every lock
      - The first block after sync only primes the column partials and is never output.
-     - Not written: lock and re-lock at 1e-3 and 2e-3, every delivered frame equal to the model, the first one the second block after sync
+     - ``syn_gen_random`` checks that the primer block writes nothing, and ``rx_model_flush`` that the first delivered frame is the second block after sync in the model. The top-level lock and re-lock at 1e-3 and 2e-3 is not written
    * - DR-5
      - Raising W during a catch-up needed 2,265 row pairs of a 2,048-row-pair delay line (6 to 5 to 6), and 4 to 2 to 3 left the latency 618 cycles above target.
      - Data loss and duplication
      - One rule for every change of W. At each frame boundary the output pauses below the target latency and catches up above it, so the latency never exceeds the W = 6 figure.
-     - Not written: W sequences 6-2-6, 6-5-6, 4-2-3 and 2-6-2, each change one frame after the last, with no word lost or repeated and the catch-up rate measured
+     - Model only: ``rx_model_wseq_*`` reproduce the table in the architecture document with no row pair lost or repeated. The RTL comparison is not written
    * - DR-6
      - In 4x100G with receive FEC bypass at 1e-6, one flipped channelization bit sent a whole frame to channel 0 about twice a second.
      - Data leaks between channels
      - Changes are announced in band for three frames with the frame at which they take effect. The receiver switches only on two identical announcements.
-     - Not written: random and directed mode ID errors, in bypass and with uncorrectable overhead codewords, never change the demultiplexing
+     - ``deframer_mode_errors`` at the deframer: single errors in every mode ID bit never change the demultiplexing. A single error in the middle announcement frame breaks both pairs and delays the change by two frames through rule 3. The top-level case in bypass is not written
    * - DR-7
      - After 2x200G to 1x400G, FIFO 1 stayed full, the next word for channel 1 held tready low and FIFO 0 ran dry.
      - Transmit hang
@@ -57,17 +57,17 @@ that would fail on the old plan. A test that does not exist yet is marked
      - A receive soft reset dropped m_gcc_tvalid in the middle of a transfer.
      - AXI4-Stream violation
      - A byte already offered on m_gcc stays valid until taken. Only rst_n clears it.
-     - Not written: receive soft reset with a byte valid and m_gcc_tready low, with the handshake checker bound
+     - ``deframer_gcc_srst`` at the deframer, with the handshake checker bound
    * - SR-1
      - A receiver that misses the three announcement frames, or locks while the far end already runs 2x200G, stays at 1x400G for good and sends every word to channel 0.
      - Data leaks between channels
      - The current channelization is sent in every frame beside the announcement. The receiver adopts it on the first frame after lock and whenever three frames in a row agree on a new value.
-     - Not written: a receiver locking onto a 4x100G stream and a link whose announcement frames are lost
+     - ``deframer_chan_relock`` at the deframer: lock onto a 4x100G stream, and announcements lost out of frame and in errors
    * - SR-2
      - Receive writes wait for a receive frame boundary, so a limit T written while the aligner hunts never takes effect, and the receiver can never relock.
      - Receiver stuck out of frame
      - While the receiver is out of frame or in reset, its shadow copies load every cycle. Soft reset bits have no shadow.
-     - Not written: a T write during hunt that lets the aligner lock
+     - ``rx_limit_hunt`` at the top level
    * - SR-3
      - When W falls from 6 to 2, the four sets dropped at once are never the retiring set, so their blocks leave with no uncorrectable scan, no tuser and no count.
      - Errored frames not marked
@@ -82,4 +82,4 @@ that would fail on the old plan. A test that does not exist yet is marked
      - Lanes 0 and 1 of one issue cycle target word X of a full queue that does not hold X. Lane 0 is deferred, and lane 1 was accepted by merging into the entry that lane 0 never made.
      - Lost syndrome update
      - Acceptance counts, per queue, the distinct words not yet queued that this lane and every lower lane request, and accepts the lane only if they all fit.
-     - Not written: the two-lane case above, directed, against the model
+     - Model only: ``rx_model_accept``. The RTL comparison is not written

@@ -60,7 +60,7 @@ All ports are synchronous to ``clk`` and sampled on its rising edge.
    * - ``pready``
      - out
      - 1
-     - Always high, no wait states
+     - Low while the block is in reset, high otherwise
    * - ``pslverr``
      - out
      - 1
@@ -293,6 +293,11 @@ use is 1x400G.
    different from the channelization of the frame before, it adopts that value
    for the third of them. Rule 3 takes priority over rule 2.
 
+The first frame after lock counts as the first of the three frames of rule 3,
+and its announcement can pair with that of the next frame for rule 2. The
+armed switch is used up at the frame whose counter equals ANN_FC, also when
+rule 3 decides that frame.
+
 A single errored mode ID therefore never changes the demultiplexing, and a
 receiver that missed an announcement recovers within three frames.
 
@@ -303,8 +308,10 @@ Transmit path
 ``tdest`` channel. ``s_client_tready`` is high exactly when the transmit path
 is running and the channel of ``tdest`` is inactive or holds fewer than two
 words, so it depends on ``tdest``. A word leaving the FIFO in the same cycle
-does not make room for an accept in that cycle. The path runs from the second
-cycle after the release of reset or TX_SRST, and frame 0 starts then. A word whose channel is not active is
+does not make room for an accept in that cycle. When the write that clears
+TX_SRST completes in cycle c, ``s_client_tready`` and ``s_gcc_tready`` can be
+high from cycle c + 2, and frame 0 starts then. After ``rst_n`` they can be
+high from the second cycle after the block leaves reset. A word whose channel is not active is
 accepted, dropped and counted in TX_DROP of that channel. Words cleared by a
 transmit reset are not counted. At each slot the
 transmitter takes the oldest word of the slot's channel, or sends a fill word
@@ -340,8 +347,8 @@ activity.
 GCC bytes on ``s_gcc`` go into a transmit buffer. Frame f carries the bytes
 accepted before cycle T(f) - L_GCC and not yet sent, up to 256, in order, and
 sets the GCC count. ``s_gcc_tready`` is low in a cycle that starts with 256 bytes
-not yet assigned to a frame, or while the transmit path is in reset, and high
-in the first cycle after a reset. No byte
+not yet assigned to a frame, and while the transmit path is in reset or has
+not yet started after it. No byte
 is lost or repeated.
 
 Line stage
@@ -475,7 +482,8 @@ Configuration registers have a shadow copy. A write goes to the register at
 once and is read back at once. It reaches the logic at the next frame
 boundary of its own path: transmit fields when the transmitter starts a
 frame, receive fields when the receive path outputs the first word of a
-frame. While the receive path is not in frame, or a path is in reset, its
+frame. A transmit write that completes before cycle T(f) - 12 applies from
+frame f on, and one that completes later applies from frame f + 1. While the receive path is not in frame, or a path is in reset, its
 shadow copies load every cycle. A write that completes in the cycle of a
 boundary takes effect at the following boundary. CTRL has no shadow and takes
 effect in the next cycle.
@@ -628,9 +636,9 @@ effect in the next cycle.
      - 0
      - Words dropped for channel 0..3 (inactive channel or flush)
 
-A read or write acts in the access cycle (``psel`` and ``penable`` high). The
-address is decoded in the setup cycle, so ``paddr`` and ``pwrite`` must be held
-from setup to access as APB4 requires. ``prdata`` is zero outside the access
+A read or write acts in the cycle that completes it (``psel``, ``penable`` and
+``pready`` high). The address is decoded in that cycle, and ``paddr`` and
+``pwrite`` must be held from setup to completion as APB4 requires. ``prdata`` is zero outside the access
 cycle of a read of a mapped address. An address with ``paddr[1:0]`` not zero
 is unmapped. A write to ID, STATUS, PRE_FEC or a counter is ignored without
 an error. A field with a limit (W, T, N_LOCK, N_LOSS, G) reads back as written,

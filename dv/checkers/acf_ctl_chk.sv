@@ -112,7 +112,7 @@ module acf_ctl_chk
 
   // Slave side of APB4
   a_apb_ready :
-  assert property ($past(rst_n) |-> pready);
+  assert property (pready);
 
   a_apb_error_in_access :
   assert property (pslverr |-> access);

@@ -19,9 +19,15 @@ module acf_tx_framer_chk
 
   localparam logic [GCC_COUNT_W-1:0] GCC_FULL = GCC_COUNT_W'(GCC_BYTES_PER_FRAME);
 
-  // No accept in reset
+  // No accept in reset, from the first edge that applies it
+  logic reset_edge_seen_q;
+
+  always_ff @(posedge clk) begin
+    reset_edge_seen_q <= !rst_n || reset_edge_seen_q;
+  end
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_gcc_tready);
+  assert property (@(posedge clk) reset_edge_seen_q && !rst_n |-> !s_gcc_tready);
 
   a_no_ready_in_srst :
   assert property (@(posedge clk) disable iff (!rst_n) tx_srst |-> !s_gcc_tready);
@@ -29,7 +35,7 @@ module acf_tx_framer_chk
   // Ready whenever there is room
   a_ready_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !tx_srst && gcc_fill_count < GCC_FULL |-> s_gcc_tready);
+      !tx_srst && !$past(tx_srst) && $past(rst_n) && gcc_fill_count < GCC_FULL |-> s_gcc_tready);
 
   // Buffer bounds
   a_fill_bound :

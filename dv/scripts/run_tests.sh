@@ -41,11 +41,14 @@ mapfile -t benches < <(printf '%s\n' "${entries[@]}" | awk '{print $2}' | sort -
 build_jobs=$(( (jobs + 1) / 2 ))
 echo "run_tests: building ${#benches[@]} testbenches, $build_jobs at a time"
 build_failed=0
+running=0
 for bench in "${benches[@]}"; do
   build_one "$bench" &
-  while [[ $(jobs -rp | wc -l) -ge $build_jobs ]]; do
+  running=$((running + 1))
+  if [[ $running -ge $build_jobs ]]; then
     wait -n
-  done
+    running=$((running - 1))
+  fi
 done
 wait
 for bench in "${benches[@]}"; do

@@ -29,7 +29,6 @@ module acf_apb_regs
     output logic        [     IRQ_W-1:0]              irq_clear
 );
 
-  logic                                        out_of_reset_q;
   logic                                        access_phase;
   logic                                        write_access;
   logic                                        read_access;
@@ -42,21 +41,12 @@ module acf_apb_regs
   logic      [  REG_WORDS-1:0][APB_DATA_W-1:0] read_data;
 
   // Decode the address held through the access phase
-  assign access_phase  = psel & penable & out_of_reset_q;
+  assign access_phase  = psel & penable;
   assign access_index  = paddr[REG_BYTE_OFFSET_W+:REG_INDEX_W];
   assign access_mapped = reg_mapped(paddr);
 
-  // Hold off transfers until the first cycle out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
-
-  assign write_access = access_phase & pwrite & access_mapped;
-  assign read_access  = access_phase & ~pwrite & access_mapped;
+  assign write_access  = access_phase & pwrite & access_mapped;
+  assign read_access   = access_phase & ~pwrite & access_mapped;
 
   function automatic logic written(input reg_index_e index);
     return write_access && (access_index == index);
@@ -141,7 +131,8 @@ module acf_apb_regs
   end
 
   assign prdata  = read_access ? read_data[access_index] : '0;
-  assign pready  = out_of_reset_q;
+  // Complete no transfer while the block is in reset
+  assign pready  = rst_n;
   assign pslverr = access_phase & ~access_mapped;
 
   // Clear counters on read

@@ -22,9 +22,18 @@ module acf_gcc_tx_buffer
   logic                         full_q;
   logic                         accept;
 
-  // Accept while the fill side has room. The synchronized reset gates tready
-  // directly so that it is high in the first cycle after reset.
-  assign s_gcc_tready = rst_n & ~srst & ~full_q;
+  // Accept while the fill side has room, from one cycle after reset
+  logic                         running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= ~srst;
+    end
+  end
+
+  assign s_gcc_tready = running_q & ~srst & ~full_q;
   assign accept = s_gcc_tvalid & s_gcc_tready;
 
   // Restart the fill side at a snapshot

@@ -266,7 +266,8 @@ package acf_tb_pkg;
       @(negedge vif.clk);
       vif.penable = 1'b1;
       @(posedge vif.clk);
-      report.check(vif.pready === 1'b1, $sformatf("pready low at cycle %0d", vif.cycle));
+      report.check(vif.pready === 1'b1 || vif.rst_n !== 1'b1,
+                   $sformatf("pready low at cycle %0d", vif.cycle));
       rdata = vif.prdata;
       slverr = vif.pslverr;
       cycle = vif.cycle;
@@ -436,8 +437,8 @@ package acf_tb_pkg;
             );
           log.reset_port_errors++;
         end
+        if (reset_seen && vif.m_client_tvalid === 1'b1) log.m_client_beats++;
         reset_seen = reset_seen || (vif.rst_n === 1'b0);
-        if (vif.m_client_tvalid === 1'b1) log.m_client_beats++;
         if (vif.m_gcc_tvalid === 1'b1 && vif.m_gcc_tready === 1'b1) log.m_gcc_beats++;
         if (log.t0_online < 0 && vif.tx_line_data[OH_FC_LSB+OH_FC_W-1:0] === frame0_start)
           log.t0_online = cycle;
@@ -488,7 +489,8 @@ package acf_tb_pkg;
           epochs.push_back(epoch);
           in_reset = 1'b1;
         end else if (!ctrl[CTRL_TX_SRST] && in_reset) begin
-          epoch = '{start: access.cycle + 1, stop: -1, t0: -1, frames: 0};
+          // The client side runs from the second cycle after the write
+          epoch = '{start: access.cycle + 2, stop: -1, t0: -1, frames: 0};
           in_reset = 1'b0;
         end
       end

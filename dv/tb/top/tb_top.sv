@@ -222,15 +222,15 @@ module tb_top;
         first_gcc = env.log.gcc_beats[i].cycle;
         break;
       end
-    env.report.check(first_client == release_cycle + 1, $sformatf(
+    env.report.check(first_client == release_cycle + 2, $sformatf(
                      "first s_client transfer after the reset in cycle %0d, expected %0d",
                      first_client,
-                     release_cycle + 1
+                     release_cycle + 2
                      ));
-    env.report.check(first_gcc == release_cycle + 1, $sformatf(
+    env.report.check(first_gcc == release_cycle + 2, $sformatf(
                      "first s_gcc transfer after the reset in cycle %0d, expected %0d",
                      first_gcc,
-                     release_cycle + 1
+                     release_cycle + 2
                      ));
     env.client.valid_percent = 90;
     env.gcc.valid_percent = 50;
