@@ -6,6 +6,7 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/table.tsv
 active=dv/mutants/active_units.txt
+waived=dv/mutants/waived.tsv
 build_dir=${BUILD_DIR:-build/mutants}
 jobs=${JOBS:-$(nproc)}
 
@@ -70,6 +71,9 @@ draw() {
   shuf --random-source=<(yes arcata) "$candidates" | while IFS=$'\t' read -r unit file number; do
     [[ $((control + data)) -ge 30 ]] && break
     local text class i old new
+    if grep -v '^#' "$table" | awk -F'\t' -v f="$file" -v n="$number" '$3 == f && $4 == n' | grep -q .; then
+      continue
+    fi
     text=$(sed -n "${number}p" "$file")
     if echo "$text" | grep -Eq "$control_words"; then class=control; else class=data; fi
     [[ $class == control && $control -ge 15 ]] && continue
@@ -127,6 +131,13 @@ run() {
     IFS=$'\t' read -r id unit file number class old new test <<< "$row"
     if ! grep -qx "$unit" "$active"; then
       skipped=$((skipped + 1))
+      continue
+    fi
+    if grep -q "^$id"$'\t' "$waived"; then
+      echo "mutants: $id waived: $(grep "^$id"$'\t' "$waived" | cut -f2)"
+      continue
+    fi
+    if [[ -n "${MUTANTS:-}" ]] && ! [[ "$id" =~ ^($MUTANTS)$ ]]; then
       continue
     fi
     echo "mutants: $id ($unit, $class) against $test"

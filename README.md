@@ -98,5 +98,6 @@ Residual errors in the model after decoding, three frames per case
 | `acf_frame_aligner` has no synthesis figure | Its synthesis did not finish within 40 minutes on a loaded machine |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts). The column half of each set gets one useful decode at W = 2 |
 | Coverage, formal proofs, `make synth` of the full design and `make pnr` are not built | They join once every unit runs at the top level |
-| The mutants of the receive client adapter have no catching test | Its tests need the decoding core at the top level |
+| Only the transmit units' mutants run in CI (`dv/mutants/active_units.txt`) | A first run of some of the others, before this landing, caught M25, M27 and M29 but left M30 and M31 (loss of multiframe in the deframer) alive, because no deframer test checks loss of multiframe. The aligner, decoder lane, control and deframer shares join once that test exists and their full run is seen. The receive client adapter's mutants need the decoding core at the top level |
+| M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
 | `make test` and `.ci/run` take longer than ten minutes | The top-level testbench and the aligner testbench take several minutes each to compile |

@@ -14,4 +14,6 @@ the table only when its line no longer builds or no longer exists.
 `dv/scripts/mutants.sh run` (`make mutants`) applies the rows of the units
 named in `active_units.txt`. A unit joins that list once its own tests pass.
 A mutant counts as caught when its test fails, including by the testbench's
-cycle watchdog. A build error is not a catch.
+cycle watchdog. A build error is not a catch. `waived.tsv` lists the at most
+two mutants that are waived, each with the reason it cannot change the
+behaviour at the ports; neither has been proved equivalent by a tool.
