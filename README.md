@@ -100,4 +100,4 @@ Residual errors in the model after decoding, three frames per case
 | Coverage, formal proofs, `make synth` of the full design and `make pnr` are not built | They join once every unit runs at the top level |
 | Only the transmit units' mutants run in CI (`dv/mutants/active_units.txt`) | A first run of some of the others, before this landing, caught M25, M27 and M29 but left M30 and M31 (loss of multiframe in the deframer) alive, because no deframer test checks loss of multiframe. The aligner, decoder lane, control and deframer shares join once that test exists and their full run is seen. The receive client adapter's mutants need the decoding core at the top level |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
-| `make test` and `.ci/run` take longer than ten minutes | The top-level testbench and the aligner testbench take several minutes each to compile |
+| `.ci/run` takes about 15 minutes on 8 cores (14 min 43 s measured), against the aim of ten | Lint of the decoding core, elaboration and the compiles of the top-level and aligner testbenches take several minutes each |
