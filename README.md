@@ -93,6 +93,7 @@ Residual errors in the model after decoding, three frames per case
 | Issue | Reason |
 |---|---|
 | The iteration scheduler, syndrome update path and window memory are not instantiated in `acf_top` and have no committed test | They were written this round and passed only throwaway smoke benches. Until they are in, the receive path produces no decoded frame, so `m_client` carries only client loopback, `m_gcc` stays empty, and the receive latency, end-to-end client and GCC tests, tuser and the corrected counts are not measured on the RTL |
+| Design review cases DR-1, DR-2, DR-3, DR-5, SR-3, SR-4 and SR-5 have no RTL test yet | Their rules are in the architecture document and the model, and their tests need the decoding core at the top level. `doc/design_review.rst` marks each one |
 | Receive register writes made while the receiver is in frame do not take effect at the top level | Receive shadows load at output frame starts, and no frame is output until the decoding core is in |
 | The update path's single-cycle acceptance over 208 queues is expected to miss 3.0 ns, and its 128 syndrome queues come to about 1.35 million cells | Found by reasoning and a one-queue synthesis, not yet timed. A split after the lane decisions with forwarding of pending entries is the likely fix and changes the schedule in the architecture document |
 | `acf_frame_aligner` has no synthesis figure | Its synthesis did not finish within 40 minutes on a loaded machine |
