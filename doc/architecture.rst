@@ -205,7 +205,7 @@ Ports
    * - ``core_ctl_deferred``
      - out
      - 5
-     - Lanes deferred in the last acceptance cycle, 0..16
+     - Lanes with a deferred flip in the last acceptance cycle, 0..16
    * - ``core_ctl_w_in_use``
      - out
      - 3
@@ -232,11 +232,20 @@ Constants
      - 53
      - Length of a slot, 40 issue cycles and 13 commit cycles
    * - ``LANE_LAT``
-     - 7
+     - 5
      - Lane latency (``acf_pkg``)
+   * - ``REQ_STAGES``
+     - 2
+     - Request stages between the lane output and the acceptance cycle
    * - ``ACCEPT_DELAY``
      - 8
-     - Issue cycle to acceptance cycle
+     - Issue cycle to acceptance cycle, 1 + ``LANE_LAT`` + ``REQ_STAGES``
+   * - ``SYN_NEW_MAX``
+     - 2
+     - Groups a syndrome queue can take in one acceptance cycle
+   * - ``FM_NEW_MAX``
+     - 2
+     - Groups a flip-map queue can take in one acceptance cycle
    * - ``SYN_Q_DEPTH``
      - 4
      - Entries per syndrome queue
@@ -352,9 +361,13 @@ slot issues. One issue cycle moves through the pipeline as follows.
        (16c + l) mod 64
    * - S_j + c + 1
      - ``lane_in_valid`` with the syndrome
+   * - S_j + c + 6
+     - ``lane_out_valid``, and the first request stage
+   * - S_j + c + 7
+     - Second request stage
    * - S_j + c + 8
-     - ``lane_out_valid``. This is the acceptance cycle u. Own write-backs,
-       queue pushes and merges take effect at the end of u
+     - Acceptance cycle u. Own write-backs, queue pushes and tail merges take
+       effect at the end of u
    * - S_j + c + 9 onward
      - Syndrome queues commit, one entry per queue per cycle
 
@@ -470,10 +483,10 @@ its block, checked in this order:
 - A closed block. The flip is dropped. The bit is not flipped and neither
   syndrome changes for it.
 
-An accepted lane XOR-writes into its own codeword r of set s, at the end of
-the acceptance cycle, the XOR of S(p) over its applied and primer flips. The
-part of the syndrome that belongs to dropped flips stays in place, and the
-lane's other flips still apply. A deferred lane writes nothing.
+At the end of the acceptance cycle a lane XOR-writes into its own codeword r
+of set s the XOR of S(p) over its accepted and primer flips, when it has any.
+The part of the syndrome that belongs to dropped and deferred flips stays in
+place, and the lane's other flips still apply.
 
 Acceptance and queues
 ---------------------
@@ -506,67 +519,103 @@ port of bank b in cycle u goes to the first of these that applies:
 A read-modify-write therefore takes at least two cycles, and an output read
 that falls between its read and its write delays the write.
 
+Groups
+~~~~~~
+
+Acceptance works on groups of flips rather than on lanes. Every flip that is
+applied by the state of its block (see Lane results) joins one syndrome group
+and one flip-map group. Primer and dropped flips join no group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Flip
+     - Syndrome group
+     - Flip-map group
+   * - Backward, p < 640
+     - Every backward flip of the issue cycle with the same p. Target
+       codeword p in backward queue p mod 64, value the XOR of S(640 + 16c + l)
+       over the member lanes l
+     - The same flips, because flips into one flip-map word of B_(s-1) in one
+       issue cycle share p. Mask bits at columns 16c + l of row p
+   * - Forward, p >= 640
+     - The flip alone. Target codeword p - 640 in forward queue
+       (p - 640) mod 64, value S(16c + l)
+     - Every forward flip of the issue cycle into the same flip-map word.
+       These come from lanes 2i and 2i + 1, which share row pair 8c + i, so a
+       group has at most six flips
+
+Two forward flips of one issue cycle into the same crossing codeword are
+therefore two syndrome groups and take two entries. Within each queue, the
+groups of an acceptance cycle are ranked from 0 by their lowest member lane,
+then by ascending target (codeword or flip-map address). The rank counts
+every group, whatever happens to it.
+
+The request stages form the groups, their ranks and their values from the
+lane results alone, because nothing in them depends on the queues. The
+acceptance cycle then only compares ranks with occupancies and selects.
+
 Acceptance rule
 ~~~~~~~~~~~~~~~
 
-A request is a pair (queue, target), where the target is the crossing codeword
-for a syndrome queue and the address for a flip-map queue. Two flips of one
-lane into the same flip-map word make one request with two mask bits. The 208
-queues (64 forward, 64 backward, 80 flip-map) are judged together in each
-acceptance cycle u.
+For every queue q in acceptance cycle u, occ[q] is the number of entries at
+the start of u, pop[q] says that q removes its head in u, and
+free[q] = DEPTH - occ[q]. A syndrome queue never merges into an entry it
+already holds. A flip-map queue has a tail when occ[q] - pop[q] >= 1, and the
+tail is its newest entry, which stays past u.
 
 .. code-block:: text
 
-   for every queue q:
-       occ[q]  = entries in q at the start of u
-       pop[q]  = q removes its head in u
-       held[q] = targets of the entries in q at the start of u,
-                 without the head when pop[q]
-       free[q] = DEPTH - occ[q]
+   syndrome group g of rank n in queue q:
+       fits[g]  = n < SYN_NEW_MAX  and  n < free[q]
 
-   for lane l = 0..15:
-       req[l]  = requests of the applied flips of lane l
-                 (empty for a failed lane, a lane without flips,
-                  and flips that are dropped or go to the primer)
-       fresh[q][l] = distinct targets t with (q, t) in req[0] .. req[l]
-                     and t not in held[q]
-       accept[l] = for every q for which req[l] holds a target
-                   not in held[q]:  |fresh[q][l]| <= free[q]
-       deferred[l] = lane found flips and not accept[l]
+   flip-map group g of rank n in queue q:
+       merge[g] = q has a tail and the target of g equals the tail's address
+       m        = 1 when a group of lower rank in q merges, else 0
+       fits[g]  = n < FM_NEW_MAX  and  (merge[g]  or  n - m < free[q])
 
-A lane is counted in ``fresh`` for the lanes above it whether it is accepted or
-not. A lane without requests is accepted. A deferred lane changes nothing, is
-counted on ``core_ctl_deferred`` in cycle u + 1 and is retried on the set's
-next decode.
+   flip f:
+       accepted[f] = fits[syndrome group of f]  and  fits[flip-map group of f]
+       deferred[f] = not accepted[f]
 
-The accepted lanes then update the queues at the end of u.
+A backward group is accepted or deferred whole, since its syndrome and
+flip-map groups hold the same flips. A forward flip-map group can lose some of
+its flips to their syndrome groups. A lane with at least one deferred flip is
+counted once on ``core_ctl_deferred`` in cycle u + 1. Its deferred flips stay
+in its syndrome and are found again on the set's next decode.
+
+At the end of u the queues take their accepted groups in rank order.
 
 .. code-block:: text
 
-   for every queue q:
-       for every target t requested by accepted lanes:
-           v = XOR of the values (delta or mask) of those requests
-           if t in held[q]:  XOR v into the entry of t
-           else:             append a new entry (t, v)
-       new entries go in order of the lowest accepted lane that requests
-       them, then by ascending target
-       the head leaves at the end of u when pop[q]
+   syndrome group g, when its flips are accepted:
+       append entry (target, value of g)
 
-The new entries of a queue never exceed ``free[q]``, because the highest
-accepted lane that adds one counted every target added below it. A queue
-therefore never holds more than its depth, and a target is held by at most one
-queued entry (a popped or in-flight entry for it may exist as well).
+   flip-map group g, when at least one of its flips is accepted:
+       v = mask of the accepted flips of g
+       if merge[g]:  XOR v into the tail entry
+       else:         append entry (target, v)
+
+   the head leaves at the end of u when pop[q]
+
+A queue never holds more than its depth, because a group that appends has
+n - m < free[q] and at most n - m groups append before it. A target can be held
+by more than one entry of a queue. The syndrome commits and the output merge
+XOR every entry, so this changes no result.
 
 Queue budget
 ~~~~~~~~~~~~
 
 The 13 cycles after the last issue cycle hold the set memory read (1), the
-lane (7), acceptance (1) and four commits, and leave one cycle spare, in which
-the retire scan of slot 0 runs. A flip-map queue has no drain deadline,
-because the output merge forwards what it holds, and its depth only limits
-acceptance. A burst along a row of B_s gives one syndrome entry and one or two
-flip-map entries per issue cycle, because the 16 lanes of an issue cycle cover
-16 adjacent columns.
+lane (5), the request stages (2), acceptance (1) and four commits, and leave
+one cycle spare, in which the retire scan of slot 0 runs. A flip-map queue has
+no drain deadline, because the output merge forwards what it holds, and its
+depth only limits acceptance. A burst along a row of B_s gives one backward
+syndrome group and one flip-map group per issue cycle, because the 16 lanes of
+an issue cycle cover 16 adjacent columns of one segment. The syndrome entry
+leaves in the next cycle, and the flip-map group merges into the tail while
+the previous issue cycle's entry still waits, so neither queue fills.
 
 Block state and retirement
 --------------------------
@@ -677,9 +726,10 @@ the delay line and from its five flip-map words. For each word the merge forms
 
    flips = (tag ? ram : 0)
          ^ (mask of the in-flight read-modify-write when its address matches)
-         ^ (mask of the queued entry for the address, if any)
+         ^ (masks of every queued entry for the address)
 
-with the tag, the in-flight entry and the queue taken at the start of R. Every
+with the tag, the in-flight entry and the queue entries taken at the start of
+R. Every
 flip of the block has been requested by then, since the block closed before
 its due cycle. The merge forwards the in-flight entry because its write can be
 held back by this very read. The output row pair is ``raw ^ flips``, or
@@ -864,10 +914,17 @@ the checker to catch a broken invariant even when the output still matches.
      - Errors placed so that slot 0 flips bits of B_(a_m - 1) in epochs of a
        catch-up. No write reaches a freed set, and every scan follows the last
        correction of its block.
-   * - Shared word, full queue
-     - Lanes 0 and 1 of one issue cycle aim at the same word X of a backward
-       queue that is full and does not hold X. Lane 0 cannot add an entry, so
-       lane 1 is deferred as well, and DEFERRED grows by two.
+   * - Full queues and port limits
+     - Three backward groups of one issue cycle aim at one syndrome queue with
+       two free entries, so the group of rank 2 is deferred whole while ranks
+       0 and 1 append. A forward flip-map group whose flips come from lanes 2i
+       and 2i + 1 loses one flip to a full forward syndrome queue and appends
+       only the other flips' bits. DEFERRED counts each lane with a deferred
+       flip once.
+   * - Tail merge
+     - A flip-map group whose address equals the tail of a queue that pops in
+       the same cycle merges only when another entry stays. A target held by
+       two entries is committed and forwarded to the output from both.
    * - Loss of frame and reset
      - Loss of frame and ``rx_srst`` in the middle of an output frame, then a
        new lock. Output stops at once and restarts after W blocks.

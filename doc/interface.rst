@@ -586,7 +586,7 @@ effect in the next cycle.
      - RC
      - 
      - 0
-     - Deferred decoder lanes
+     - Decoder lanes with a deferred flip, one per lane and acceptance cycle
    * - 0x040
      - PRE_FEC
      - RO
@@ -665,7 +665,7 @@ is lost.
    * - 0
      - A frame was output with an uncorrectable codeword
    * - 1
-     - A decoder lane was deferred
+     - A decoder lane had a deferred flip
    * - 2
      - A fill word was sent
    * - 3

@@ -12,6 +12,7 @@ package acf_core_pkg;
   localparam int unsigned EPOCH_PHASE_W = 9;
   localparam int unsigned EPOCH_LEAD = 7;
   localparam int unsigned START_TO_EPOCH = WORDS_PER_FRAME - 1 - EPOCH_LEAD;
+  localparam int unsigned REQ_STAGES = 2;
   localparam int unsigned ACCEPT_DELAY = LANE_LAT + 1;
   localparam int unsigned DEC_SLOT_W = 3;
   localparam int unsigned DEC_SLOT_PHASE_W = 6;
@@ -37,6 +38,8 @@ package acf_core_pkg;
   localparam int unsigned FM_Q_DEPTH = 4;
   localparam int unsigned FM_Q_COUNT_W = 3;
   localparam int unsigned FM_Q_IDX_W = 2;
+  localparam int unsigned SYN_NEW_MAX = 2;
+  localparam int unsigned FM_NEW_MAX = 2;
 
   // Flip map
   localparam int unsigned BLOCK_SLOTS = SET_MEMS;
@@ -152,6 +155,28 @@ package acf_core_pkg;
     logic                    merge;
     logic [FM_Q_IDX_W-1:0]   entry;
   } fm_push_t;
+
+  // Accepted syndrome group for one queue port, in rank order
+  typedef struct packed {
+    logic                       valid;
+    logic [SET_BANK_WORD_W-1:0] word;
+    syn_t                       delta;
+  } syn_port_t;
+
+  // Accepted flip-map group for one queue port, in rank order
+  typedef struct packed {
+    logic                 valid;
+    logic                 merge;
+    logic [FM_ADDR_W-1:0] addr;
+    logic [FM_SEG_W-1:0]  mask;
+  } fm_port_t;
+
+  // Flip-map queue state seen by the acceptance cycle
+  typedef struct packed {
+    logic [FM_Q_COUNT_W-1:0] occ;
+    logic                    pop;
+    logic [FM_ADDR_W-1:0]    tail_addr;
+  } fm_queue_state_t;
 
   // Block table entry
   typedef struct packed {
