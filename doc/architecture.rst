@@ -112,8 +112,8 @@ The decoding core corrects the aligned receive stream with an iterative
 staircase decoder over a window of W blocks, W from 2 to 6. The syndrome
 generator gives it the 34-bit syndrome of every codeword of each arriving set,
 so decoding never reads block data. Sixteen decoder lanes read syndromes from
-the set memories and return up to three flips each. An applied flip is written
-back into the lane's own syndrome, queued for the syndrome of the crossing
+the set memories and return up to three flips each. An accepted flip is
+written back into the lane's own syndrome, queued for the syndrome of the crossing
 codeword and queued for the flip map. The raw blocks wait in a delay line, and
 the output XORs the flip map into them.
 
@@ -476,12 +476,12 @@ its block, checked in this order:
 
 - The primer block B_0, in any slot. The flip is applied to the own syndrome
   only, because there is no set 0 and no flip-map slot for the primer, which is
-  never output.
-- An open block. The flip is applied. It requests one syndrome queue entry
+  never output. It is never deferred.
+- An open block. The flip is eligible. It needs one syndrome queue entry
   (queue, crossing codeword, crossing term) and one flip-map entry (bank,
-  address, mask bit).
-- A closed block. The flip is dropped. The bit is not flipped and neither
-  syndrome changes for it.
+  address, mask bit), and acceptance decides whether it is applied.
+- A closed block. The flip is dropped. The bit is not flipped, neither
+  syndrome changes for it, and it is never deferred.
 
 At the end of the acceptance cycle a lane XOR-writes into its own codeword r
 of set s the XOR of S(p) over its accepted and primer flips, when it has any.
@@ -522,9 +522,9 @@ that falls between its read and its write delays the write.
 Groups
 ~~~~~~
 
-Acceptance works on groups of flips rather than on lanes. Every flip that is
-applied by the state of its block (see Lane results) joins one syndrome group
-and one flip-map group. Primer and dropped flips join no group.
+Acceptance works on groups of flips rather than on lanes. Every eligible flip
+(see Lane results) joins one syndrome group and one flip-map group. Primer and
+dropped flips join no group.
 
 .. list-table::
    :header-rows: 1
@@ -540,17 +540,16 @@ and one flip-map group. Primer and dropped flips join no group.
      - The same flips, because flips into one flip-map word of B_(s-1) in one
        issue cycle share p. Mask bits at columns 16c + l of row p
    * - Forward, p >= 640
-     - The flip alone. Target codeword p - 640 in forward queue
-       (p - 640) mod 64, value S(16c + l)
+     - Every forward flip of the issue cycle with the same p. Target codeword
+       p - 640 in forward queue (p - 640) mod 64, value the XOR of S(16c + l)
+       over the member lanes l
      - Every forward flip of the issue cycle into the same flip-map word.
        These come from lanes 2i and 2i + 1, which share row pair 8c + i, so a
        group has at most six flips
 
-Two forward flips of one issue cycle into the same crossing codeword are
-therefore two syndrome groups and take two entries. Within each queue, the
-groups of an acceptance cycle are ranked from 0 by their lowest member lane,
-then by ascending target (codeword or flip-map address). The rank counts
-every group, whatever happens to it.
+Within each queue, the groups of an acceptance cycle are ranked from 0 by
+their lowest member lane, then by ascending target (codeword or flip-map
+address). The rank counts every group, whatever happens to it.
 
 The request stages form the groups, their ranks and their values from the
 lane results alone, because nothing in them depends on the queues. The
@@ -561,9 +560,10 @@ Acceptance rule
 
 For every queue q in acceptance cycle u, occ[q] is the number of entries at
 the start of u, pop[q] says that q removes its head in u, and
-free[q] = DEPTH - occ[q]. A syndrome queue never merges into an entry it
-already holds. A flip-map queue has a tail when occ[q] - pop[q] >= 1, and the
-tail is its newest entry, which stays past u.
+free[q] = DEPTH - occ[q] + pop[q] is the room left once the head has gone. A
+syndrome queue never merges into an entry it already holds. A flip-map queue
+has a tail when occ[q] - pop[q] >= 1, and the tail is its newest entry, which
+stays past u.
 
 .. code-block:: text
 
@@ -572,29 +572,39 @@ tail is its newest entry, which stays past u.
 
    flip-map group g of rank n in queue q:
        merge[g] = q has a tail and the target of g equals the tail's address
-       m        = 1 when a group of lower rank in q merges, else 0
+       m        = 1 when a group of lower rank in q has merge set, else 0
        fits[g]  = n < FM_NEW_MAX  and  (merge[g]  or  n - m < free[q])
 
-   flip f:
-       accepted[f] = fits[syndrome group of f]  and  fits[flip-map group of f]
+   syndrome group g:
+       accepted[g] = fits[g]  and  fits[h] for the flip-map group h
+                     of every flip of g
+
+   eligible flip f:
+       accepted[f] = accepted[syndrome group of f]
        deferred[f] = not accepted[f]
 
-A backward group is accepted or deferred whole, since its syndrome and
-flip-map groups hold the same flips. A forward flip-map group can lose some of
-its flips to their syndrome groups. A lane with at least one deferred flip is
-counted once on ``core_ctl_deferred`` in cycle u + 1. Its deferred flips stay
-in its syndrome and are found again on the set's next decode.
+merge[g] and m depend only on the queue state and the ranks, never on which
+flips are accepted. A syndrome group is therefore accepted or deferred whole,
+and its value is known before u. A backward syndrome group has one flip-map
+group, which holds the same flips. A forward syndrome group can span flip-map
+groups of several lane pairs, and a forward flip-map group can lose some of its
+flips when their syndrome groups are deferred. A lane with at least one
+deferred flip is counted once on ``core_ctl_deferred`` in cycle u + 1, which is
+0 in every cycle that does not follow an acceptance cycle. Deferred flips stay
+in the lane's syndrome and are found again on the set's next decode, unless
+their block has closed by then. This matters for slot 0, whose flips into
+B_(a_m - 1) are dropped in every later slot, so a deferred one is lost.
 
 At the end of u the queues take their accepted groups in rank order.
 
 .. code-block:: text
 
-   syndrome group g, when its flips are accepted:
+   syndrome group g, when accepted[g]:
        append entry (target, value of g)
 
-   flip-map group g, when at least one of its flips is accepted:
-       v = mask of the accepted flips of g
-       if merge[g]:  XOR v into the tail entry
+   flip-map group h, when at least one of its flips is accepted:
+       v = mask of the accepted flips of h
+       if merge[h]:  XOR v into the tail entry
        else:         append entry (target, v)
 
    the head leaves at the end of u when pop[q]
@@ -607,15 +617,23 @@ XOR every entry, so this changes no result.
 Queue budget
 ~~~~~~~~~~~~
 
-The 13 cycles after the last issue cycle hold the set memory read (1), the
-lane (5), the request stages (2), acceptance (1) and four commits, and leave
-one cycle spare, in which the retire scan of slot 0 runs. A flip-map queue has
-no drain deadline, because the output merge forwards what it holds, and its
-depth only limits acceptance. A burst along a row of B_s gives one backward
-syndrome group and one flip-map group per issue cycle, because the 16 lanes of
-an issue cycle cover 16 adjacent columns of one segment. The syndrome entry
-leaves in the next cycle, and the flip-map group merges into the tail while
-the previous issue cycle's entry still waits, so neither queue fills.
+The 13 cycles after the last issue cycle (whose read is in the issue cycle
+itself) hold the lane (5), the request stages (2), acceptance (1) and four
+commits, and leave one cycle spare. A syndrome queue holds at most 4 entries
+after the last acceptance in S_j + 47 and commits them by the end of S_j + 51.
+The retire scan of slot 0 starts in S_j + 52 and overlaps the reads of slot 1,
+which use other memories. A flip-map queue has no drain deadline, because the
+output merge forwards what it holds, and its depth only limits acceptance.
+
+A burst along a row of B_(s-1) is seen by set s as one error at the same
+position in many column codewords. It gives one backward syndrome group and
+one flip-map group per issue cycle, because the 16 lanes of an issue cycle
+cover 16 adjacent columns of one segment. The syndrome entry leaves in the
+next cycle, and the flip-map groups of successive issue cycles alternate
+between a new entry and a merge into the tail, so neither queue fills. A burst
+along a column, or a line error pattern that repeats every 1,280 bits, gives
+forward flips at the same p in many lanes of an issue cycle, which make one
+syndrome group.
 
 Block state and retirement
 --------------------------
@@ -862,13 +880,13 @@ the core alone.
    corrected block is the received block XOR its flips as the output merge
    forms them (tagged word, in-flight mask, queued mask). The primer block is
    the received block XOR the primer flips applied so far.
-2. **Every applied flip updates both codewords exactly once.** An entry leaves
-   its queue exactly once and is committed exactly once. Over a slot, the XOR
-   of the deltas committed to each codeword equals the XOR of the crossing
-   terms of the applied flips aimed at it, and each own write-back equals the
-   XOR of S(p) over the lane's applied and primer flips. Over the life of a
-   block slot, the XOR of all masks committed to each flip-map word equals the
-   applied flips in it. No commit reaches a set outside s-1 and s+1 of its
+2. **Every accepted flip updates both codewords exactly once.** An entry
+   leaves its queue exactly once and is committed exactly once. Over a slot,
+   the XOR of the deltas committed to each codeword equals the XOR of the
+   crossing terms of the accepted flips aimed at it, and each own write-back
+   equals the XOR of S(p) over the lane's accepted and primer flips. Over the
+   life of a block slot, the XOR of all masks committed to each flip-map word
+   equals the accepted flips in it. No commit reaches a set outside s-1 and s+1 of its
    slot, and no write reaches a freed set before its reuse.
 3. **Output timing does not depend on data.** The valid, ``sof`` and ``word``
    fields of both output ports follow the recurrence of Output timing,
@@ -915,12 +933,20 @@ the checker to catch a broken invariant even when the output still matches.
        catch-up. No write reaches a freed set, and every scan follows the last
        correction of its block.
    * - Full queues and port limits
-     - Three backward groups of one issue cycle aim at one syndrome queue with
-       two free entries, so the group of rank 2 is deferred whole while ranks
-       0 and 1 append. A forward flip-map group whose flips come from lanes 2i
-       and 2i + 1 loses one flip to a full forward syndrome queue and appends
-       only the other flips' bits. DEFERRED counts each lane with a deferred
-       flip once.
+     - Three backward groups of one issue cycle aim at one syndrome queue, so
+       the group of rank 2 is deferred whole by the port limit while ranks 0
+       and 1 append. A rank-1 group into a syndrome queue with free = 1 is
+       deferred by occupancy. A forward flip-map group whose flips come from
+       lanes 2i and 2i + 1 loses one flip whose forward syndrome group is
+       deferred and appends only the other flips' bits. A forward syndrome
+       group is deferred whole when the flip-map group of one of its flips
+       does not fit. DEFERRED counts each lane with a deferred flip once, and
+       dropped and primer flips never count.
+   * - Column patterns
+     - Line errors every 1,280 bits (ERR_GAP = 1280), which put an error at
+       column 639 of every odd row, and a column burst of 16 rows within one
+       issue cycle. Each issue cycle makes one forward syndrome group, nothing
+       is deferred and every bit is corrected.
    * - Tail merge
      - A flip-map group whose address equals the tail of a queue that pops in
        the same cycle merges only when another entry stays. A target held by
