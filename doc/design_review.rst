@@ -83,3 +83,63 @@ that would fail on the old plan. A test that does not exist yet is marked
      - Lost syndrome update
      - Acceptance counts, per queue, the distinct words not yet queued that this lane and every lower lane request, and accepts the lane only if they all fit.
      - Model only: ``rx_model_accept``. The RTL comparison is not written
+
+Review of the pipelined acceptance
+==================================
+
+Acceptance was later split into two request stages and one acceptance cycle,
+with groups of flips judged by rank against the queue occupancy and a
+flip-map merge into the tail entry only, so that it closes timing at 3.0 ns.
+The changed schedule was reviewed by a reviewer who saw only the requirements
+and the changed specification. The cases marked AR are the faults found, and
+the specification was changed for each before its RTL landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - AR-1
+     - Line errors every 1,280 bits put one error at column 639 of every odd row. Each forward flip was its own syndrome group, so eight groups a cycle aimed at one forward queue that takes two, and 71 bits a frame stayed wrong at W = 2. A 16-row column burst left 4 bits.
+     - Data corruption
+     - Forward flips of one issue cycle at the same position form one syndrome group, as backward flips do. A syndrome group is accepted whole when it and the flip-map groups of all its flips fit, so its value is known before the acceptance cycle.
+     - ``rx_model_period_1280`` and ``rx_model_column_16`` correct every bit with no deferred lane for W = 2 to 6, and ``rx_model_accept`` checks the merged forward group and its deferral when one member's flip-map bank is full
+   * - AR-2
+     - A flip-map group that matches the tail but is deferred by its syndrome group left it open whether the group above it counts the merge, so the model and the RTL could differ.
+     - Ambiguity
+     - m counts a lower-ranked group with merge set, whether or not its flips are accepted.
+     - ``rx_model_accept``, case "merge below an append"
+   * - AR-3
+     - A lane with a dropped flip (closed block) counted as deferred, which at W = 2 raised DEFERRED in nearly every noisy slot.
+     - Wrong counter and interrupt
+     - Only eligible flips can be deferred. Dropped and primer flips never are.
+     - ``rx_model_ratio_*`` report no deferred lane at W = 2 although later slots drop flips every epoch
+   * - AR-4
+     - The text called every flip of an open block "applied", so the second invariant, read literally, failed whenever a flip was deferred.
+     - Invariant wording
+     - Flips of an open block are eligible, and the invariants are stated over accepted flips.
+     - The crossing and own write-back checks of the model run in every ``rx_model_*`` test
+   * - AR-5
+     - A syndrome queue pops whenever it holds an entry, so with free = DEPTH - occ it never held more than three entries, the planned full-queue case could not occur, and a fourth entry of flops was never used.
+     - Test plan gap, unused storage
+     - free counts the head that leaves in the same cycle, and the test plan cases were rewritten to reachable states.
+     - ``rx_model_accept``, cases "full forward queue" and "one free syndrome entry"
+   * - AR-6
+     - A flip of slot 0 into B_(a_m - 1) that is deferred is dropped in every later slot of the epoch, because its block has closed, so it is lost.
+     - Residual error
+     - None in the rule. The specification states the loss. Deferral in slot 0 needs a full queue, which the model runs have not shown at the tested ratios.
+     - Not written: a directed case with a full flip-map bank in slot 0
+   * - AR-7
+     - The deferred-lane output could be read as held between acceptance cycles, which would count one deferral many times.
+     - Wrong counter
+     - ``core_ctl_deferred`` is 0 in every cycle that does not follow an acceptance cycle.
+     - The decoding-core testbench compares ``core_ctl_deferred`` with the model in every cycle
+   * - AR-8
+     - The slot-gap budget summed to 14 cycles, and the row-burst text named the wrong block.
+     - Text error
+     - The budget and the text were corrected.
+     - None needed
