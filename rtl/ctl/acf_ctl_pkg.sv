@@ -126,6 +126,7 @@ package acf_ctl_pkg;
   // Reset values
   localparam int unsigned ALIGN_LIMIT_MAX = 8;
   localparam int unsigned N_LOCK_DEFAULT = 2;
+  localparam int unsigned N_LOCK_MIN = 2;
   localparam int unsigned N_LOSS_DEFAULT = 4;
   localparam int unsigned ERR_GAP_MIN = 100;
 

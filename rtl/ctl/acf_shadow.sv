@@ -47,7 +47,10 @@ module acf_shadow
     if (align_cfg.limit > ALIGN_FIELD_W'(ALIGN_LIMIT_MAX)) begin
       shadow.align_limit = ALIGN_FIELD_W'(ALIGN_LIMIT_MAX);
     end
-    shadow.align_n_lock = (align_cfg.n_lock == '0) ? ALIGN_FIELD_W'(1) : align_cfg.n_lock;
+    shadow.align_n_lock = align_cfg.n_lock;
+    if (align_cfg.n_lock < ALIGN_FIELD_W'(N_LOCK_MIN)) begin
+      shadow.align_n_lock = ALIGN_FIELD_W'(N_LOCK_MIN);
+    end
     shadow.align_n_loss = (align_cfg.n_loss == '0) ? ALIGN_FIELD_W'(1) : align_cfg.n_loss;
     shadow.w = rx_cfg.w;
     if (rx_cfg.w < W_W'(W_MIN)) begin
