@@ -56,13 +56,6 @@ package acf_rx_model_pkg;
     segment_t value;
   } queue_entry_t;
 
-  // Queue request of one applied flip
-  typedef struct {
-    int       queue;
-    int       target;
-    segment_t value;
-  } request_t;
-
   // Core inputs of one cycle
   typedef struct {
     bit         srst;
@@ -327,78 +320,202 @@ package acf_rx_model_pkg;
     endfunction
   endclass
 
-  // Lane acceptance over the 208 queues of one acceptance cycle
+  // Applied flip with its syndrome and flip-map requests
+  typedef struct {
+    int        lane;
+    bit        backward;
+    int        syn_queue;
+    int        syn_target;
+    syndrome_t term;
+    int        fm_queue;
+    int        fm_target;
+    int        fm_bit;
+    int        syn_group;
+    int        fm_group;
+    bit        accepted;
+  } flip_t;
+
+  // Group of flips bound for one queue
+  typedef struct {
+    bit       is_fm;
+    int       queue;
+    int       target;
+    int       lane;
+    segment_t value;
+    int       rank;
+    bit       merge;
+    bit       fits;
+    bit       taken;
+    segment_t taken_value;
+  } group_t;
+
+  // Queue update at the end of the acceptance cycle
+  typedef struct {
+    int       queue;
+    bit       merge;
+    int       target;
+    segment_t value;
+  } queue_update_t;
+
+  // Group acceptance over the 208 queues of one acceptance cycle
   class acf_acceptance;
+    int depth[ALL_QUEUES];
+    int new_max[ALL_QUEUES];
     int occ[ALL_QUEUES];
     bit pop[ALL_QUEUES];
-    int depth[ALL_QUEUES];
-    int held[ALL_QUEUES][$];
-    request_t requests[LANES][$];
-    bit found[LANES];
-    bit accept[LANES];
-    bit deferred[LANES];
+    int tail[ALL_QUEUES];
+    flip_t flips[$];
+    group_t groups[$];
+    bit lane_deferred[LANES];
 
     function new();
-      for (int q = 0; q < ALL_QUEUES; q++) depth[q] = (q < SYN_QUEUES) ? SYN_Q_DEPTH : FM_Q_DEPTH;
+      for (int q = 0; q < ALL_QUEUES; q++) begin
+        depth[q]   = (q < SYN_QUEUES) ? SYN_Q_DEPTH : FM_Q_DEPTH;
+        new_max[q] = (q < SYN_QUEUES) ? SYN_NEW_MAX : FM_NEW_MAX;
+      end
       clear();
     endfunction
 
     function void clear();
       for (int q = 0; q < ALL_QUEUES; q++) begin
-        occ[q] = 0;
-        pop[q] = 0;
-        held[q].delete();
+        occ[q]  = 0;
+        pop[q]  = 0;
+        tail[q] = -1;
       end
-      for (int l = 0; l < LANES; l++) begin
-        requests[l].delete();
-        found[l] = 0;
-        accept[l] = 0;
-        deferred[l] = 0;
-      end
+      flips.delete();
+      groups.delete();
+      for (int l = 0; l < LANES; l++) lane_deferred[l] = 0;
     endfunction
 
-    function bit is_held(int queue, int target);
-      foreach (held[queue][e]) if (held[queue][e] == target) return 1;
-      return 0;
+    function bit has_tail(int queue);
+      return occ[queue] - int'(pop[queue]) >= 1;
     endfunction
 
-    // Judge every lane against the fresh targets of itself and the lanes below
+    // Add an applied flip, a backward flip shares its syndrome group
+    function void add_flip(int lane, bit backward, int syn_queue, int syn_target, syndrome_t term,
+                           int fm_queue, int fm_target, int fm_bit);
+      flip_t flip;
+      flip.lane       = lane;
+      flip.backward   = backward;
+      flip.syn_queue  = syn_queue;
+      flip.syn_target = syn_target;
+      flip.term       = term;
+      flip.fm_queue   = fm_queue;
+      flip.fm_target  = fm_target;
+      flip.fm_bit     = fm_bit;
+      flip.syn_group  = find_group(0, syn_queue, syn_target, backward);
+      flip.fm_group   = find_group(1, fm_queue, fm_target, 1);
+      flip.accepted   = 0;
+      groups[flip.syn_group].value ^= segment_t'(term);
+      groups[flip.fm_group].value[fm_bit] = 1'b1;
+      if (lane < groups[flip.syn_group].lane) groups[flip.syn_group].lane = lane;
+      if (lane < groups[flip.fm_group].lane) groups[flip.fm_group].lane = lane;
+      flips.push_back(flip);
+    endfunction
+
+    // Group of a queue and target, a new one unless shared
+    function int find_group(bit is_fm, int queue, int target, bit shared);
+      group_t group;
+      if (shared)
+        foreach (groups[g])
+        if (groups[g].is_fm == is_fm && groups[g].queue == queue && groups[g].target == target)
+          return g;
+      group.is_fm = is_fm;
+      group.queue = queue;
+      group.target = target;
+      group.lane = LANES;
+      group.value = '0;
+      group.rank = 0;
+      group.merge = 0;
+      group.fits = 0;
+      group.taken = 0;
+      group.taken_value = '0;
+      groups.push_back(group);
+      return groups.size() - 1;
+    endfunction
+
+    // Order two groups of one queue: lowest member lane, then target
+    function bit ranks_before(int a, int b);
+      if (groups[a].lane != groups[b].lane) return groups[a].lane < groups[b].lane;
+      if (groups[a].target != groups[b].target) return groups[a].target < groups[b].target;
+      return a < b;
+    endfunction
+
+    // Rank, fit and accept every flip, return the deferred lanes
     function int judge();
-      int fresh_queue [$];
-      int fresh_target[$];
       int count;
-      count = 0;
-      for (int l = 0; l < LANES; l++) begin
-        bit fits;
-        foreach (requests[l][i]) begin
-          request_t request;
-          bit known;
-          request = requests[l][i];
-          if (is_held(request.queue, request.target)) continue;
-          known = 0;
-          foreach (fresh_queue[f])
-          if (fresh_queue[f] == request.queue && fresh_target[f] == request.target) known = 1;
-          if (!known) begin
-            fresh_queue.push_back(request.queue);
-            fresh_target.push_back(request.target);
-          end
-        end
 
-        fits = 1;
-        foreach (requests[l][i]) begin
-          int fresh;
-          int queue;
-          queue = requests[l][i].queue;
-          if (is_held(queue, requests[l][i].target)) continue;
-          fresh = 0;
-          foreach (fresh_queue[f]) if (fresh_queue[f] == queue) fresh++;
-          if (fresh > depth[queue] - occ[queue]) fits = 0;
+      // Rank the groups of every queue
+      foreach (groups[g]) begin
+        int rank;
+        rank = 0;
+        foreach (groups[h])
+        if (h != g && groups[h].queue == groups[g].queue && ranks_before(h, g)) rank++;
+        groups[g].rank = rank;
+      end
+
+      // Fit every group against its queue
+      foreach (groups[g]) begin
+        int q;
+        int n;
+        int free;
+        q = groups[g].queue;
+        n = groups[g].rank;
+        free = depth[q] - occ[q];
+        if (!groups[g].is_fm) begin
+          groups[g].fits = n < new_max[q] && n < free;
+        end else begin
+          int m;
+          groups[g].merge = has_tail(q) && groups[g].target == tail[q];
+          m = 0;
+          foreach (groups[h])
+          if (groups[h].queue == q && groups[h].rank < n && has_tail(
+                  q
+              ) && groups[h].target == tail[q])
+            m = 1;
+          groups[g].fits = n < new_max[q] && (groups[g].merge || n - m < free);
         end
-        accept[l]   = fits;
-        deferred[l] = found[l] && !fits;
-        if (deferred[l]) count++;
+      end
+
+      // Accept flips whose two groups fit
+      count = 0;
+      foreach (flips[f]) begin
+        flips[f].accepted = groups[flips[f].syn_group].fits && groups[flips[f].fm_group].fits;
+        if (!flips[f].accepted) lane_deferred[flips[f].lane] = 1;
+      end
+      for (int l = 0; l < LANES; l++) if (lane_deferred[l]) count++;
+
+      // Values of the accepted groups
+      foreach (flips[f]) begin
+        int s;
+        int m;
+        if (!flips[f].accepted) continue;
+        s = flips[f].syn_group;
+        m = flips[f].fm_group;
+        groups[s].taken = 1;
+        groups[s].taken_value ^= segment_t'(flips[f].term);
+        groups[m].taken = 1;
+        groups[m].taken_value[flips[f].fm_bit] = 1'b1;
       end
       return count;
+    endfunction
+
+    // Queue updates of the accepted groups in rank order
+    function void updates(ref queue_update_t list[$]);
+      int order[$];
+      list.delete();
+      foreach (groups[g]) if (groups[g].taken) order.push_back(g);
+      order.sort() with (groups[item].queue * 1000 + groups[item].rank);
+      foreach (order[i]) begin
+        queue_update_t update;
+        group_t group;
+        group = groups[order[i]];
+        update.queue = group.queue;
+        update.merge = group.merge;
+        update.target = group.target;
+        update.value = group.taken_value;
+        list.push_back(update);
+      end
     endfunction
   endclass
 
@@ -1093,10 +1210,8 @@ package acf_rx_model_pkg;
       int set;
       int accept_index;
       int deferred_count;
-      request_t merged[$];
-      request_t appended[$];
+      queue_update_t updates[$];
       syndrome_t own_delta[LANES];
-      bit own_accept[LANES];
       int own_set;
       int own_issue;
       longint phase_epoch;
@@ -1154,16 +1269,12 @@ package acf_rx_model_pkg;
       deferred_count = 0;
       own_set = 0;
       own_issue = 0;
-      for (int l = 0; l < LANES; l++) begin
-        own_delta[l]  = '0;
-        own_accept[l] = 0;
-      end
+      for (int l = 0; l < LANES; l++) own_delta[l] = '0;
       if (pipe_valid[accept_index]) begin
         pipe_valid[accept_index] = 0;
         own_set = pipe_set[accept_index];
         own_issue = pipe_issue[accept_index];
-        deferred_count =
-            accept_lanes(accept_index, fm_pop, merged, appended, own_delta, own_accept);
+        deferred_count = accept_groups(accept_index, fm_pop, updates, own_delta);
       end
 
       // Output reads see the flip map at the start of the cycle
@@ -1195,19 +1306,7 @@ package acf_rx_model_pkg;
       end
 
       // End of cycle: syndrome queue commits
-      for (int q = 0; q < SYN_QUEUES; q++) begin
-        queue_entry_t head;
-        int direction;
-        if (queues[q].size() == 0) continue;
-        head = queues[q].pop_front();
-        direction = (q < BACKWARD_BASE) ? 0 : 1;
-        if (slot < 0) begin
-          fail("syndrome commit outside a slot");
-          continue;
-        end
-        write_set(direction == 0 ? set + 1 : set - 1, head.target, head.value[SYN_W-1:0], "commit");
-        cross_committed[direction][head.target] ^= head.value[SYN_W-1:0];
-      end
+      commit_syndromes(slot, set);
 
       // End of cycle: flip-map writes and reads of the head
       for (int b = 0; b < FM_BANKS; b++) begin
@@ -1225,24 +1324,8 @@ package acf_rx_model_pkg;
         end
       end
 
-      // End of cycle: merges and new entries of accepted lanes
-      foreach (merged[i]) begin
-        bit hit;
-        hit = 0;
-        foreach (queues[merged[i].queue][e]) begin
-          if (queues[merged[i].queue][e].target == merged[i].target) begin
-            queues[merged[i].queue][e].value ^= merged[i].value;
-            hit = 1;
-          end
-        end
-        if (!hit) fail($sformatf("merge into queue %0d found no entry", merged[i].queue));
-      end
-      foreach (appended[i]) begin
-        queue_entry_t entry;
-        entry.target = appended[i].target;
-        entry.value  = appended[i].value;
-        queues[appended[i].queue].push_back(entry);
-      end
+      // End of cycle: tail merges, then new entries in rank order
+      take_updates(updates);
       for (int q = 0; q < ALL_QUEUES; q++) begin
         int depth;
         depth = (q < SYN_QUEUES) ? SYN_Q_DEPTH : FM_Q_DEPTH;
@@ -1254,8 +1337,7 @@ package acf_rx_model_pkg;
 
       // End of cycle: own write-backs
       for (int l = 0; l < LANES; l++)
-      if (own_accept[l] && own_delta[l] != '0)
-        write_set(own_set, LANES * own_issue + l, own_delta[l], "own");
+      if (own_delta[l] != '0) write_set(own_set, LANES * own_issue + l, own_delta[l], "own");
       deferred_shown = deferred_count;
       deferred_total += deferred_count;
 
@@ -1299,19 +1381,55 @@ package acf_rx_model_pkg;
       if (epoch >= 2 && phase_epoch == 0) w_shown = w_now;
     endfunction
 
-    // Judge the 16 lanes and collect their queue updates
-    function int accept_lanes(int index, bit fm_pop[FM_BANKS], ref request_t merged[$],
-                              ref request_t appended[$], ref syndrome_t own_delta[LANES],
-                              ref bit own_accept[LANES]);
+    // Commit the head of every syndrome queue
+    function void commit_syndromes(int slot, int set);
+      for (int q = 0; q < SYN_QUEUES; q++) begin
+        queue_entry_t head;
+        int direction;
+        if (queues[q].size() == 0) continue;
+        head = queues[q].pop_front();
+        direction = (q < BACKWARD_BASE) ? 0 : 1;
+        if (slot < 0) begin
+          fail("syndrome commit outside a slot");
+          continue;
+        end
+        write_set(direction == 0 ? set + 1 : set - 1, head.target, head.value[SYN_W-1:0], "commit");
+        cross_committed[direction][head.target] ^= head.value[SYN_W-1:0];
+      end
+    endfunction
+
+    // Apply the accepted groups after the pops of the cycle
+    function void take_updates(const ref queue_update_t updates[$]);
+      foreach (updates[i]) begin
+        int q;
+        q = updates[i].queue;
+        if (!updates[i].merge) continue;
+        if (queues[q].size() == 0 || queues[q][$].target != updates[i].target) begin
+          fail($sformatf("merge into queue %0d finds no tail for %0d", q, updates[i].target));
+          continue;
+        end
+        queues[q][$].value ^= updates[i].value;
+      end
+      foreach (updates[i]) begin
+        queue_entry_t entry;
+        if (updates[i].merge) continue;
+        entry.target = updates[i].target;
+        entry.value  = updates[i].value;
+        queues[updates[i].queue].push_back(entry);
+      end
+    endfunction
+
+    // Group the flips of one issue cycle and accept them
+    function int accept_groups(int index, bit fm_pop[FM_BANKS], ref queue_update_t updates[$],
+                               ref syndrome_t own_delta[LANES]);
       int set;
       int slot;
       int issue;
       int deferred_count;
-      int primer_x[LANES][$];
-      int primer_y[LANES][$];
-      int apply_block[LANES][$];
-      int apply_x[LANES][$];
-      int apply_y[LANES][$];
+      int flip_block[$];
+      int flip_x[$];
+      int flip_y[$];
+      int flip_p[$];
       set   = pipe_set[index];
       slot  = pipe_slot[index];
       issue = pipe_issue[index];
@@ -1319,126 +1437,82 @@ package acf_rx_model_pkg;
 
       // Queue views at the start of the cycle
       for (int q = 0; q < ALL_QUEUES; q++) begin
-        bit popping;
-        acceptance.occ[q] = queues[q].size();
-        popping = (q < SYN_QUEUES) ? (queues[q].size() != 0) : fm_pop[q-FM_QUEUE_BASE];
-        acceptance.pop[q] = popping;
-        foreach (queues[q][e])
-        if (!(popping && e == 0)) acceptance.held[q].push_back(queues[q][e].target);
+        acceptance.occ[q]  = queues[q].size();
+        acceptance.pop[q]  = (q < SYN_QUEUES) ? (queues[q].size() != 0) : fm_pop[q-FM_QUEUE_BASE];
+        acceptance.tail[q] = (queues[q].size() != 0) ? queues[q][$].target : -1;
       end
 
-      // Requests of every lane
+      // Applied flips of every lane, primer flips go to the own syndrome at once
       for (int l = 0; l < LANES; l++) begin
         decode_result_t result;
         int r;
         r = LANES * issue + l;
         result = pipe_result[index][l];
         if (result.fail || result.count == 0) continue;
-        acceptance.found[l] = 1;
         for (int f = 0; f < result.count; f++) begin
           int p;
           int block;
           int x;
           int y;
-          int cross_queue;
-          int cross_target;
-          syndrome_t term;
+          bit backward;
           flip_kind_e kind;
           p = result.pos[f];
-          if (p < ROW_W) begin
-            block = set - 1;
-            x = p;
-            y = r;
-            cross_queue = BACKWARD_BASE + p % 64;
-            cross_target = p;
-            term = pos_syn[ROW_W+r];
-          end else begin
-            block = set;
-            x = r;
-            y = p - ROW_W;
-            cross_queue = FORWARD_BASE + (p - ROW_W) % 64;
-            cross_target = p - ROW_W;
-            term = pos_syn[r];
-          end
+          backward = p < ROW_W;
+          block = backward ? set - 1 : set;
+          x = backward ? p : r;
+          y = backward ? r : p - ROW_W;
           kind = flip_kind(block, slot);
           if (kind == FLIP_DROP) begin
             dropped_total++;
             continue;
           end
-          own_delta[l] ^= pos_syn[p];
           if (kind == FLIP_OWN) begin
-            primer_x[l].push_back(x);
-            primer_y[l].push_back(y);
+            own_delta[l] ^= pos_syn[p];
+            primer_flips[x/2][ROW_W*(x%2)+y] ^= 1'b1;
+            primer_total++;
             continue;
           end
-          apply_block[l].push_back(block);
-          apply_x[l].push_back(x);
-          apply_y[l].push_back(y);
-          add_request(l, cross_queue, cross_target, segment_t'(term), -1);
-          add_request(l, FM_QUEUE_BASE + fm_bank(x, y), fm_word(block, x / 2), '0,
-                      (ROW_W * (x % 2) + y) % FM_SEG_W);
+          if (backward)
+            acceptance.add_flip(l, 1, BACKWARD_BASE + p % 64, p, pos_syn[ROW_W+r],
+                                FM_QUEUE_BASE + fm_bank(x, y), fm_word(block, x / 2),
+                                (ROW_W * (x % 2) + y) % FM_SEG_W);
+          else
+            acceptance.add_flip(l, 0, FORWARD_BASE + (p - ROW_W) % 64, p - ROW_W, pos_syn[r],
+                                FM_QUEUE_BASE + fm_bank(x, y), fm_word(block, x / 2),
+                                (ROW_W * (x % 2) + y) % FM_SEG_W);
+          flip_block.push_back(block);
+          flip_x.push_back(x);
+          flip_y.push_back(y);
+          flip_p.push_back(p);
         end
       end
 
       deferred_count = acceptance.judge();
+      acceptance.updates(updates);
 
-      // Updates of the accepted lanes, new entries by lane then target
-      for (int l = 0; l < LANES; l++) begin
-        request_t fresh[$];
-        if (!acceptance.accept[l]) continue;
-        own_accept[l] = 1;
-        foreach (acceptance.requests[l][i]) begin
-          request_t request;
-          bit known;
-          request = acceptance.requests[l][i];
-          if (acceptance.is_held(request.queue, request.target)) begin
-            merged.push_back(request);
-            continue;
-          end
-          known = 0;
-          foreach (appended[a]) begin
-            if (appended[a].queue == request.queue && appended[a].target == request.target) begin
-              appended[a].value ^= request.value;
-              known = 1;
-            end
-          end
-          if (!known) fresh.push_back(request);
-        end
-        fresh.sort() with (item.target);
-        foreach (fresh[i]) appended.push_back(fresh[i]);
+      // A backward group is taken whole
+      foreach (acceptance.groups[g])
+      if (!acceptance.groups[g].is_fm && acceptance.groups[g].taken)
+        expect_true(acceptance.groups[g].taken_value == acceptance.groups[g].value, $sformatf(
+                    "syndrome group of queue %0d target %0d taken in part",
+                    acceptance.groups[g].queue,
+                    acceptance.groups[g].target
+                    ));
 
-        foreach (primer_x[l][i]) begin
-          primer_flips[primer_x[l][i]/2][ROW_W*(primer_x[l][i]%2)+primer_y[l][i]] ^= 1'b1;
-          primer_total++;
-        end
-        foreach (apply_block[l][i]) begin
-          int x;
-          int y;
-          x = apply_x[l][i];
-          y = apply_y[l][i];
-          applied[apply_block[l][i]%RAW_RING][x/2][ROW_W*(x%2)+y] ^= 1'b1;
-          applied_total++;
-          if (apply_block[l][i] == set - 1) cross_applied[1][x] ^= pos_syn[ROW_W+y];
-          else cross_applied[0][y] ^= pos_syn[x];
-        end
+      // Own write-backs and the record of the accepted flips
+      foreach (acceptance.flips[f]) begin
+        int x;
+        int y;
+        if (!acceptance.flips[f].accepted) continue;
+        x = flip_x[f];
+        y = flip_y[f];
+        own_delta[acceptance.flips[f].lane] ^= pos_syn[flip_p[f]];
+        applied[flip_block[f]%RAW_RING][x/2][ROW_W*(x%2)+y] ^= 1'b1;
+        applied_total++;
+        if (flip_block[f] == set - 1) cross_applied[1][x] ^= pos_syn[ROW_W+y];
+        else cross_applied[0][y] ^= pos_syn[x];
       end
       return deferred_count;
-    endfunction
-
-    // Add a request, merging flips of one lane into one flip-map word
-    function void add_request(int lane, int queue, int target, segment_t value, int mask_bit);
-      request_t request;
-      if (mask_bit >= 0) value[mask_bit] = 1'b1;
-      foreach (acceptance.requests[lane][i]) begin
-        if (acceptance.requests[lane][i].queue == queue && acceptance.requests[lane][i].target == target) begin
-          acceptance.requests[lane][i].value ^= value;
-          return;
-        end
-      end
-      request.queue  = queue;
-      request.target = target;
-      request.value  = value;
-      acceptance.requests[lane].push_back(request);
     endfunction
   endclass
 

@@ -456,56 +456,250 @@ module tb_rx_model;
     return row;
   endfunction
 
+  // Queue updates of an acceptance against the expected list
+  function automatic void check_updates(acf_acceptance acceptance, string name,
+                                        queue_update_t expected[$]);
+    queue_update_t got[$];
+    acceptance.updates(got);
+    check(got.size() == expected.size(), $sformatf(
+          "%s: %0d queue updates, expected %0d", name, got.size(), expected.size()));
+    foreach (expected[i]) begin
+      if (i >= got.size()) break;
+      check(got[i] == expected[i], $sformatf(
+            "%s: update %0d is queue %0d %s target %0d value %h, expected queue %0d %s target %0d value %h",
+            name,
+            i,
+            got[i].queue,
+            got[i].merge ? "merge" : "append",
+            got[i].target,
+            got[i].value,
+            expected[i].queue,
+            expected[i].merge ? "merge" : "append",
+            expected[i].target,
+            expected[i].value
+            ));
+    end
+  endfunction
+
+  function automatic queue_update_t update(int queue, bit merge, int target, segment_t value);
+    queue_update_t entry;
+    entry.queue  = queue;
+    entry.merge  = merge;
+    entry.target = target;
+    entry.value  = value;
+    return entry;
+  endfunction
+
+  function automatic segment_t mask_of(int bits[$]);
+    segment_t mask;
+    mask = '0;
+    foreach (bits[i]) mask[bits[i]] = 1'b1;
+    return mask;
+  endfunction
+
+  // Flips of issue cycle 0 of set 4, so the backward block is B_3
+  function automatic void add_backward(acf_acceptance acceptance, int lane, int p, int fm_queue,
+                                       int fm_target);
+    acceptance.add_flip(lane, 1, BACKWARD_BASE + p % 64, p, bch.position_syndrome_of(ROW_W + lane),
+                        FM_QUEUE_BASE + fm_queue, fm_target, (ROW_W * (p % 2) + lane) % FM_SEG_W);
+  endfunction
+
+  function automatic void add_forward(acf_acceptance acceptance, int lane, int column, int fm_queue,
+                                      int fm_target);
+    acceptance.add_flip(lane, 0, FORWARD_BASE + column % 64, column, bch.position_syndrome_of(lane),
+                        FM_QUEUE_BASE + fm_queue, fm_target,
+                        (ROW_W * (lane % 2) + column) % FM_SEG_W);
+  endfunction
+
   // Directed acceptance cases and the catch-up pair list
   task automatic test_accept();
     acf_acceptance acceptance;
-    request_t request;
+    acf_core_model core;
+    queue_update_t expected[$];
     int deferred;
+    segment_t value;
+    syndrome_t delta[2];
 
-    // Two lanes share a word that a full backward queue does not hold
+    // Three backward groups aim at backward queue 5 with two free entries
     acceptance = new();
-    acceptance.occ[BACKWARD_BASE+5] = SYN_Q_DEPTH;
+    acceptance.occ[BACKWARD_BASE+5] = SYN_Q_DEPTH - 2;
     acceptance.pop[BACKWARD_BASE+5] = 1;
-    for (int e = 1; e < SYN_Q_DEPTH; e++) acceptance.held[BACKWARD_BASE+5].push_back(5 + 64 * e);
-    request.queue  = BACKWARD_BASE + 5;
-    request.target = 5;
-    request.value  = '1;
-    for (int l = 0; l < 2; l++) begin
-      acceptance.found[l] = 1;
-      acceptance.requests[l].push_back(request);
-    end
+    add_backward(acceptance, 3, 5, 14, 60);
+    add_backward(acceptance, 7, 5, 14, 60);
+    add_backward(acceptance, 1, 69, 11, 62);
+    add_backward(acceptance, 2, 133, 13, 64);
+    add_backward(acceptance, 9, 133, 13, 64);
     deferred = acceptance.judge();
-    check(deferred == 2 && !acceptance.accept[0] && !acceptance.accept[1], $sformatf(
-          "shared word: %0d deferred, expected both lanes", deferred));
+    check(deferred == 2, $sformatf("full syndrome queue: %0d deferred lanes, expected 2", deferred
+          ));
+    foreach (acceptance.flips[f])
+      check(acceptance.flips[f].accepted == (acceptance.flips[f].syn_target != 5), $sformatf(
+            "full syndrome queue: flip of lane %0d", acceptance.flips[f].lane));
+    expected.delete();
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 69, segment_t'(bch.position_syndrome_of(641))));
+    expected.push_back(update(
+                       BACKWARD_BASE + 5,
+                       0,
+                       133,
+                       segment_t'(syndrome_t'(bch.position_syndrome_of(
+                           642
+                       ) ^ bch.position_syndrome_of(
+                           649)))
+                       ));
+    expected.push_back(update(FM_QUEUE_BASE + 11, 0, 62, mask_of('{129})));
+    expected.push_back(update(FM_QUEUE_BASE + 13, 0, 64, mask_of('{130, 137})));
+    check_updates(acceptance, "full syndrome queue", expected);
 
-    // The same pair fits once the head leaves and frees a place
+    // With one free entry only the group of rank 0 appends
     acceptance.clear();
-    acceptance.occ[BACKWARD_BASE+5] = 3;
-    acceptance.pop[BACKWARD_BASE+5] = 1;
-    for (int e = 1; e < 3; e++) acceptance.held[BACKWARD_BASE+5].push_back(5 + 64 * e);
-    for (int l = 0; l < 2; l++) begin
-      acceptance.found[l] = 1;
-      acceptance.requests[l].push_back(request);
-    end
+    acceptance.occ[BACKWARD_BASE+5] = SYN_Q_DEPTH - 1;
+    add_backward(acceptance, 3, 5, 14, 60);
+    add_backward(acceptance, 7, 5, 14, 60);
+    add_backward(acceptance, 1, 69, 11, 62);
+    add_backward(acceptance, 2, 133, 13, 64);
+    add_backward(acceptance, 9, 133, 13, 64);
     deferred = acceptance.judge();
-    check(deferred == 0 && acceptance.accept[0] && acceptance.accept[1],
-          "shared word, one free entry");
+    check(deferred == 4, $sformatf(
+          "one free syndrome entry: %0d deferred lanes, expected 4", deferred));
+    expected.delete();
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 69, segment_t'(bch.position_syndrome_of(641))));
+    expected.push_back(update(FM_QUEUE_BASE + 11, 0, 62, mask_of('{129})));
+    check_updates(acceptance, "one free syndrome entry", expected);
 
-    // A held word merges even in a full queue
+    // Lanes 4 and 5 share row pair 2 of B_4, forward queue 24 is full
     acceptance.clear();
-    acceptance.occ[FM_QUEUE_BASE] = FM_Q_DEPTH;
-    acceptance.pop[FM_QUEUE_BASE] = 0;
-    for (int e = 0; e < FM_Q_DEPTH; e++) acceptance.held[FM_QUEUE_BASE].push_back(e);
-    request.queue = FM_QUEUE_BASE;
-    request.target = 2;
-    acceptance.found[3] = 1;
-    acceptance.requests[3].push_back(request);
-    request.target = 9;
-    acceptance.found[4] = 1;
-    acceptance.requests[4].push_back(request);
+    acceptance.occ[FORWARD_BASE+24] = SYN_Q_DEPTH;
+    acceptance.pop[FORWARD_BASE+24] = 1;
+    add_forward(acceptance, 4, 600, 14, 80);
+    add_forward(acceptance, 4, 88, 12, 80);
+    add_forward(acceptance, 5, 50, 14, 80);
+    add_forward(acceptance, 5, 100, 14, 80);
+    add_forward(acceptance, 6, 152, 18, 80);
+    add_forward(acceptance, 6, 10, 18, 80);
     deferred = acceptance.judge();
-    check(deferred == 1 && acceptance.accept[3] && !acceptance.accept[4],
-          "merge into a full flip-map queue");
+    check(deferred == 2, $sformatf("full forward queue: %0d deferred lanes, expected 2", deferred));
+    foreach (acceptance.flips[f])
+      check(acceptance.flips[f].accepted == (acceptance.flips[f].syn_target % 64 != 24), $sformatf(
+            "full forward queue: flip of lane %0d at column %0d",
+            acceptance.flips[f].lane,
+            acceptance.flips[f].syn_target
+            ));
+    expected.delete();
+    expected.push_back(update(FORWARD_BASE + 10, 0, 10, segment_t'(bch.position_syndrome_of(6))));
+    expected.push_back(update(FORWARD_BASE + 36, 0, 100, segment_t'(bch.position_syndrome_of(5))));
+    expected.push_back(update(FORWARD_BASE + 50, 0, 50, segment_t'(bch.position_syndrome_of(5))));
+    expected.push_back(update(FM_QUEUE_BASE + 14, 0, 80, mask_of('{178, 228})));
+    expected.push_back(update(FM_QUEUE_BASE + 18, 0, 80, mask_of('{10})));
+    check_updates(acceptance, "full forward queue", expected);
+
+    // Three flip-map groups in one empty bank, the port takes two
+    acceptance.clear();
+    add_backward(acceptance, 0, 5, 14, 60);
+    add_backward(acceptance, 1, 165, 14, 65);
+    add_backward(acceptance, 2, 325, 14, 70);
+    deferred = acceptance.judge();
+    check(deferred == 1 && !acceptance.flips[2].accepted, $sformatf(
+          "flip-map port limit: %0d deferred lanes, expected lane 2 only", deferred));
+    expected.delete();
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
+    expected.push_back(update(BACKWARD_BASE + 37, 0, 165, segment_t'(bch.position_syndrome_of(641))
+                       ));
+    expected.push_back(update(FM_QUEUE_BASE + 14, 0, 60, mask_of('{128})));
+    expected.push_back(update(FM_QUEUE_BASE + 14, 0, 65, mask_of('{129})));
+    check_updates(acceptance, "flip-map port limit", expected);
+
+    // The tail leaves in this cycle, so the group appends
+    acceptance.clear();
+    acceptance.occ[FM_QUEUE_BASE+14]  = 1;
+    acceptance.pop[FM_QUEUE_BASE+14]  = 1;
+    acceptance.tail[FM_QUEUE_BASE+14] = 60;
+    add_backward(acceptance, 0, 5, 14, 60);
+    deferred = acceptance.judge();
+    check(deferred == 0, "tail leaving: a lane deferred");
+    expected.delete();
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
+    expected.push_back(update(FM_QUEUE_BASE + 14, 0, 60, mask_of('{128})));
+    check_updates(acceptance, "tail leaving", expected);
+
+    // Another entry stays, so the group merges into the tail
+    acceptance.clear();
+    acceptance.occ[FM_QUEUE_BASE+14]  = 2;
+    acceptance.pop[FM_QUEUE_BASE+14]  = 1;
+    acceptance.tail[FM_QUEUE_BASE+14] = 60;
+    add_backward(acceptance, 0, 5, 14, 60);
+    deferred = acceptance.judge();
+    check(deferred == 0, "tail staying: a lane deferred");
+    expected.delete();
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
+    expected.push_back(update(FM_QUEUE_BASE + 14, 1, 60, mask_of('{128})));
+    check_updates(acceptance, "tail staying", expected);
+
+    // A full queue still merges into its tail but takes no new entry
+    acceptance.clear();
+    acceptance.occ[FM_QUEUE_BASE+14]  = FM_Q_DEPTH;
+    acceptance.tail[FM_QUEUE_BASE+14] = 60;
+    add_backward(acceptance, 0, 5, 14, 60);
+    add_backward(acceptance, 1, 165, 14, 65);
+    deferred = acceptance.judge();
+    check(deferred == 1 && acceptance.flips[0].accepted && !acceptance.flips[1].accepted, $sformatf(
+          "full flip-map queue: %0d deferred lanes, expected lane 1 only", deferred));
+    expected.delete();
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
+    expected.push_back(update(FM_QUEUE_BASE + 14, 1, 60, mask_of('{128})));
+    check_updates(acceptance, "full flip-map queue", expected);
+
+    // A merge of lower rank leaves the last free entry to rank 1
+    acceptance.clear();
+    acceptance.occ[FM_QUEUE_BASE+14]  = FM_Q_DEPTH - 1;
+    acceptance.tail[FM_QUEUE_BASE+14] = 60;
+    add_backward(acceptance, 0, 5, 14, 60);
+    add_backward(acceptance, 1, 165, 14, 65);
+    deferred = acceptance.judge();
+    check(deferred == 0, $sformatf("merge below an append: %0d deferred lanes", deferred));
+    expected.delete();
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
+    expected.push_back(update(BACKWARD_BASE + 37, 0, 165, segment_t'(bch.position_syndrome_of(641))
+                       ));
+    expected.push_back(update(FM_QUEUE_BASE + 14, 1, 60, mask_of('{128})));
+    expected.push_back(update(FM_QUEUE_BASE + 14, 0, 65, mask_of('{129})));
+    check_updates(acceptance, "merge below an append", expected);
+
+    // Two entries for one target are committed and forwarded from both
+    core = new(bch);
+    core.owner[3] = 3;
+    delta[0] = bch.position_syndrome_of(700);
+    delta[1] = bch.position_syndrome_of(900);
+    for (int i = 0; i < 2; i++) begin
+      queue_entry_t entry;
+      entry.target = 69;
+      entry.value  = segment_t'(delta[i]);
+      core.queues[BACKWARD_BASE+5].push_back(entry);
+    end
+    core.commit_syndromes(0, 4);
+    core.commit_syndromes(0, 4);
+    check(core.memory[3][69] == (delta[0] ^ delta[1]) && core.queues[BACKWARD_BASE+5].size() == 0,
+          "two entries for one syndrome target");
+    for (int i = 0; i < 2; i++) begin
+      queue_entry_t entry;
+      entry.target = 60;
+      entry.value  = mask_of('{i, 100 + i});
+      core.queues[FM_QUEUE_BASE+14].push_back(entry);
+    end
+    core.fm_busy[14] = 1;
+    core.fm_busy_addr[14] = 60;
+    core.fm_busy_mask[14] = mask_of('{7});
+    core.fm_tag[14][60] = 1;
+    core.fm_ram[14][60] = mask_of('{200});
+    expected.delete();
+    expected.push_back(update(FM_QUEUE_BASE + 14, 1, 60, mask_of('{1, 50})));
+    core.take_updates(expected);
+    value = core.fm_merged(14, 60, 0);
+    check(value == mask_of('{0, 100, 101, 50, 7, 200}), $sformatf(
+          "two entries for one flip-map word: merged %h", value));
+    check(core.queues[FM_QUEUE_BASE+14][0].value == mask_of('{0, 100}
+          ) && core.queues[FM_QUEUE_BASE+14][1].value == mask_of('{101, 50}),
+          "tail merge reached an entry other than the tail");
+    check(core.errors == 0, $sformatf("%0d model errors in the directed cases", core.errors));
 
     // Catch-up list against the client word boundaries
     for (int i = 0; i < CATCHUP_PAIRS; i++) begin
