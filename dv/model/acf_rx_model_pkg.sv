@@ -194,6 +194,11 @@ package acf_rx_model_pkg;
     int burst_bits[$];
     int random_bursts;
     int random_burst_max;
+    int column_frame[$];
+    int column_row[$];
+    int column_column[$];
+    int column_length[$];
+    int period;
 
     function new(int seed, int bit_offset, real error_ratio);
       random = new(seed);
@@ -204,6 +209,7 @@ package acf_rx_model_pkg;
       carry = random.line();
       random_bursts = 0;
       random_burst_max = 0;
+      period = 0;
       next_error = draw_gap() - 1;
     endfunction
 
@@ -221,6 +227,14 @@ package acf_rx_model_pkg;
       burst_row.push_back(row);
       burst_column.push_back(column);
       burst_length.push_back(length);
+    endfunction
+
+    // Flip L bits down column y of the block sent in a given frame
+    function void add_column_burst(int frame, int row, int column, int length);
+      column_frame.push_back(frame);
+      column_row.push_back(row);
+      column_column.push_back(column);
+      column_length.push_back(length);
     endfunction
 
     // Flip consecutive bits of one line word of a frame
@@ -255,6 +269,24 @@ package acf_rx_model_pkg;
             words[word][b] ^= 1'b1;
             errors++;
           end
+        end
+      end
+
+      foreach (column_frame[i]) begin
+        if (column_frame[i] != frame) continue;
+        for (int x = column_row[i]; x < column_row[i] + column_length[i] && x < ROW_W; x++) begin
+          words[x/2][ROW_W*(x%2)+column_column[i]] ^= 1'b1;
+          errors++;
+        end
+      end
+
+      // Flip the last bit of every period, counted over the whole stream
+      if (period > 0) begin
+        for (int k = 0; k < WORDS_PER_FRAME; k++)
+        for (int b = 0; b < LINE_W; b++)
+        if ((sent_bits + longint'(LINE_W * k + b)) % longint'(period) == longint'(period - 1)) begin
+          words[k][b] ^= 1'b1;
+          errors++;
         end
       end
 
@@ -345,6 +377,7 @@ package acf_rx_model_pkg;
     int       rank;
     bit       merge;
     bit       fits;
+    bit       whole;
     bit       taken;
     segment_t taken_value;
   } group_t;
@@ -391,7 +424,7 @@ package acf_rx_model_pkg;
       return occ[queue] - int'(pop[queue]) >= 1;
     endfunction
 
-    // Add an applied flip, a backward flip shares its syndrome group
+    // Add an eligible flip to its syndrome and flip-map groups
     function void add_flip(int lane, bit backward, int syn_queue, int syn_target, syndrome_t term,
                            int fm_queue, int fm_target, int fm_bit);
       flip_t flip;
@@ -403,7 +436,7 @@ package acf_rx_model_pkg;
       flip.fm_queue   = fm_queue;
       flip.fm_target  = fm_target;
       flip.fm_bit     = fm_bit;
-      flip.syn_group  = find_group(0, syn_queue, syn_target, backward);
+      flip.syn_group  = find_group(0, syn_queue, syn_target, 1);
       flip.fm_group   = find_group(1, fm_queue, fm_target, 1);
       flip.accepted   = 0;
       groups[flip.syn_group].value ^= segment_t'(term);
@@ -428,6 +461,7 @@ package acf_rx_model_pkg;
       group.rank = 0;
       group.merge = 0;
       group.fits = 0;
+      group.whole = 0;
       group.taken = 0;
       group.taken_value = '0;
       groups.push_back(group);
@@ -461,7 +495,7 @@ package acf_rx_model_pkg;
         int free;
         q = groups[g].queue;
         n = groups[g].rank;
-        free = depth[q] - occ[q];
+        free = depth[q] - occ[q] + int'(pop[q]);
         if (!groups[g].is_fm) begin
           groups[g].fits = n < new_max[q] && n < free;
         end else begin
@@ -477,10 +511,13 @@ package acf_rx_model_pkg;
         end
       end
 
-      // Accept flips whose two groups fit
+      // Accept a syndrome group whole when it and the flip-map groups of its flips fit
+      foreach (groups[g]) if (!groups[g].is_fm) groups[g].whole = groups[g].fits;
+      foreach (flips[f])
+      if (!groups[flips[f].fm_group].fits) groups[flips[f].syn_group].whole = 0;
       count = 0;
       foreach (flips[f]) begin
-        flips[f].accepted = groups[flips[f].syn_group].fits && groups[flips[f].fm_group].fits;
+        flips[f].accepted = groups[flips[f].syn_group].whole;
         if (!flips[f].accepted) lane_deferred[flips[f].lane] = 1;
       end
       for (int l = 0; l < LANES; l++) if (lane_deferred[l]) count++;

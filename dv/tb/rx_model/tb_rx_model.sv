@@ -31,6 +31,8 @@ module tb_rx_model;
     real   ratio;
     int    burst_length;
     int    burst_blocks;
+    int    column_length;
+    int    error_period;
     int    out_frames;
     int    chan;
     int    bypass_first;
@@ -81,6 +83,8 @@ module tb_rx_model;
     config_value.ratio = 0.0;
     config_value.burst_length = 0;
     config_value.burst_blocks = 0;
+    config_value.column_length = 0;
+    config_value.error_period = 0;
     config_value.out_frames = 3;
     config_value.chan = w % 3;
     config_value.bypass_first = -1;
@@ -184,6 +188,13 @@ module tb_rx_model;
           random.below(ROW_W - config_value.burst_length + 1);
       channel.add_row_burst(PRIMER_FRAME + 1 + 2 * b, row, column, config_value.burst_length);
     end
+
+    // Column bursts within the rows of one issue cycle, in every other block
+    for (int b = 0; b < config_value.burst_blocks && config_value.column_length > 0; b++) begin
+      channel.add_column_burst(PRIMER_FRAME + 1 + 2 * b, LANES * random.below(ISSUE_CYCLES),
+                               random.below(ROW_W), config_value.column_length);
+    end
+    channel.period = config_value.error_period;
 
     // Channel and bit offset
     for (int f = 0; f < total_frames; f++) begin
@@ -416,6 +427,26 @@ module tb_rx_model;
     end
   endtask
 
+  // Column patterns for every W, one forward group per issue cycle
+  task automatic test_column(int length, int period);
+    for (int w = W_MIN; w <= W_MAX; w++) begin
+      run_config_t config_value;
+      run_result_t result;
+      config_value = default_config($sformatf("column %0d period %0d W %0d", length, period, w), w);
+      config_value.column_length = length;
+      config_value.burst_blocks = (length > 0) ? 3 : 0;
+      config_value.error_period = period;
+      config_value.out_frames = 6;
+      run_stream(config_value, result);
+      check(result.residual == 0, $sformatf(
+            "column %0d period %0d W %0d: %0d residual bits", length, period, w, result.residual));
+      check(result.deferred == 0, $sformatf(
+            "column %0d period %0d W %0d: %0d deferred lanes", length, period, w, result.deferred));
+      check(result.sent_errors > 0, $sformatf(
+            "column %0d period %0d W %0d: no bit sent wrong", length, period, w));
+    end
+  endtask
+
   // One W sequence against its row of the table
   task automatic test_sequence(sequence_row_t row, real ratio, bit must_correct,
                                output run_result_t result);
@@ -566,7 +597,7 @@ module tb_rx_model;
     expected.push_back(update(FM_QUEUE_BASE + 11, 0, 62, mask_of('{129})));
     check_updates(acceptance, "one free syndrome entry", expected);
 
-    // Lanes 4 and 5 share row pair 2 of B_4, forward queue 24 is full
+    // Lanes 4 and 5 share row pair 2 of B_4, forward queue 24 pops its fourth entry
     acceptance.clear();
     acceptance.occ[FORWARD_BASE+24] = SYN_Q_DEPTH;
     acceptance.pop[FORWARD_BASE+24] = 1;
@@ -579,18 +610,59 @@ module tb_rx_model;
     deferred = acceptance.judge();
     check(deferred == 2, $sformatf("full forward queue: %0d deferred lanes, expected 2", deferred));
     foreach (acceptance.flips[f])
-      check(acceptance.flips[f].accepted == (acceptance.flips[f].syn_target % 64 != 24), $sformatf(
+      check(acceptance.flips[f].accepted == !(acceptance.flips[f].syn_target inside {600, 152}),
+            $sformatf(
             "full forward queue: flip of lane %0d at column %0d",
             acceptance.flips[f].lane,
             acceptance.flips[f].syn_target
             ));
     expected.delete();
     expected.push_back(update(FORWARD_BASE + 10, 0, 10, segment_t'(bch.position_syndrome_of(6))));
+    expected.push_back(update(FORWARD_BASE + 24, 0, 88, segment_t'(bch.position_syndrome_of(4))));
     expected.push_back(update(FORWARD_BASE + 36, 0, 100, segment_t'(bch.position_syndrome_of(5))));
     expected.push_back(update(FORWARD_BASE + 50, 0, 50, segment_t'(bch.position_syndrome_of(5))));
+    expected.push_back(update(FM_QUEUE_BASE + 12, 0, 80, mask_of('{88})));
     expected.push_back(update(FM_QUEUE_BASE + 14, 0, 80, mask_of('{178, 228})));
     expected.push_back(update(FM_QUEUE_BASE + 18, 0, 80, mask_of('{10})));
     check_updates(acceptance, "full forward queue", expected);
+
+    // Forward flips at one position merge into one syndrome group
+    acceptance.clear();
+    add_forward(acceptance, 1, 639, 3, 81);
+    add_forward(acceptance, 3, 639, 8, 82);
+    add_forward(acceptance, 5, 639, 13, 83);
+    deferred = acceptance.judge();
+    check(deferred == 0, $sformatf("forward group: %0d deferred lanes", deferred));
+    expected.delete();
+    expected.push_back(update(FORWARD_BASE + 63, 0, 639, segment_t'(syndrome_t'(
+                       bch.position_syndrome_of(1) ^ bch.position_syndrome_of(3)
+                       ^ bch.position_syndrome_of(5)))));
+    expected.push_back(update(FM_QUEUE_BASE + 3, 0, 81, mask_of('{(ROW_W + 639) % FM_SEG_W})));
+    expected.push_back(update(FM_QUEUE_BASE + 8, 0, 82, mask_of('{(ROW_W + 639) % FM_SEG_W})));
+    expected.push_back(update(FM_QUEUE_BASE + 13, 0, 83, mask_of('{(ROW_W + 639) % FM_SEG_W})));
+    check_updates(acceptance, "forward group", expected);
+
+    // A full flip-map bank of one member defers the whole forward group
+    acceptance.clear();
+    acceptance.occ[FM_QUEUE_BASE+8]  = FM_Q_DEPTH;
+    acceptance.tail[FM_QUEUE_BASE+8] = 90;
+    add_forward(acceptance, 1, 639, 3, 81);
+    add_forward(acceptance, 3, 639, 8, 82);
+    add_forward(acceptance, 5, 639, 13, 83);
+    add_forward(acceptance, 5, 20, 13, 83);
+    deferred = acceptance.judge();
+    check(deferred == 3, $sformatf("forward group, full bank: %0d deferred lanes, expected 3",
+                                   deferred));
+    foreach (acceptance.flips[f])
+      check(acceptance.flips[f].accepted == (acceptance.flips[f].syn_target == 20), $sformatf(
+            "forward group, full bank: flip of lane %0d at column %0d",
+            acceptance.flips[f].lane,
+            acceptance.flips[f].syn_target
+            ));
+    expected.delete();
+    expected.push_back(update(FORWARD_BASE + 20, 0, 20, segment_t'(bch.position_syndrome_of(5))));
+    expected.push_back(update(FM_QUEUE_BASE + 13, 0, 83, mask_of('{(ROW_W + 20) % FM_SEG_W})));
+    check_updates(acceptance, "forward group, full bank", expected);
 
     // Three flip-map groups in one empty bank, the port takes two
     acceptance.clear();
@@ -795,6 +867,8 @@ module tb_rx_model;
       "burst_16": test_burst(16);
       "burst_96": test_burst(96);
       "burst_640": test_burst(640);
+      "column_16": test_column(16, 0);
+      "period_1280": test_column(0, LINE_W);
       "wseq_6-2": test_sequence(rows[0], 1.0e-4, 1, result);
       "wseq_6-2-6": test_sequence(rows[1], 1.0e-4, 1, result);
       "wseq_6-5-6": test_sequence(rows[2], 1.0e-4, 1, result);
