@@ -367,8 +367,14 @@ package acf_rx_model_pkg;
     flip_t flips[$];
     group_t groups[$];
     bit lane_deferred[LANES];
+    longint unfit_port[2];
+    longint unfit_depth[2];
 
     function new();
+      for (int kind = 0; kind < 2; kind++) begin
+        unfit_port[kind]  = 0;
+        unfit_depth[kind] = 0;
+      end
       for (int q = 0; q < ALL_QUEUES; q++) begin
         depth[q]   = (q < SYN_QUEUES) ? SYN_Q_DEPTH : FM_Q_DEPTH;
         new_max[q] = (q < SYN_QUEUES) ? SYN_NEW_MAX : FM_NEW_MAX;
@@ -475,6 +481,13 @@ package acf_rx_model_pkg;
             m = 1;
           groups[g].fits = n < new_max[q] && (groups[g].merge || n - m < free);
         end
+      end
+
+      // Count the groups that do not fit by cause
+      foreach (groups[g]) begin
+        if (groups[g].fits) continue;
+        if (groups[g].rank >= new_max[groups[g].queue]) unfit_port[groups[g].is_fm]++;
+        else unfit_depth[groups[g].is_fm]++;
       end
 
       // Accept flips whose two groups fit

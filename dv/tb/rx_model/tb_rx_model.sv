@@ -378,6 +378,11 @@ module tb_rx_model;
         config_value.label, model.core.decodes, model.core.primer_total, model.core.dropped_total,
         model.core.forwarded_busy, model.core.forwarded_queue, model.core.max_syn_occ,
         model.core.max_fm_occ);
+    $display(
+        "tb_rx_model: %s: groups not fitting, syndrome %0d by port and %0d by depth, flip-map %0d by port and %0d by depth",
+        config_value.label, model.core.acceptance.unfit_port[0],
+        model.core.acceptance.unfit_depth[0], model.core.acceptance.unfit_port[1],
+        model.core.acceptance.unfit_depth[1]);
   endtask
 
   // Random errors at one ratio for every W
