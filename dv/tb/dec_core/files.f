@@ -1,0 +1,13 @@
+-f rtl/core/acf_dec_core.f
+rtl/rx/acf_syn_gen_pkg.sv
+rtl/rx/acf_syn_row.sv
+rtl/rx/acf_syn_col_bank.sv
+rtl/rx/acf_syn_gen.sv
+dv/model/acf_model_pkg.sv
+dv/model/acf_rx_model_pkg.sv
+dv/tb/common/acf_unit_tb_pkg.sv
+dv/checkers/acf_syn_gen_chk.sv
+dv/checkers/acf_dec_lane_chk.sv
+dv/tb/syn_gen/acf_syn_gen_bind.sv
+dv/tb/dec_lane/acf_dec_lane_bind.sv
+dv/tb/dec_core/tb_dec_core.sv
