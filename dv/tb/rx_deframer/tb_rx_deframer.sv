@@ -16,6 +16,10 @@ module tb_rx_deframer;
   localparam int FIRST_PAYLOAD_WORD = 3;
   localparam int CHAN_UNCHECKED = -1;
   localparam int GCC_OVER_COUNT = 300;
+  localparam int LOMF_MID_WORD = 160;
+  localparam int LOMF_ENTRY_RUN = 3;
+  localparam int LOMF_UNKNOWN = -1;
+  localparam int LOMF_RANDOM_FRAMES = 240;
 
   typedef struct {
     acf_tx_frame frame;
@@ -31,6 +35,9 @@ module tb_rx_deframer;
     int ctl_chan;
     bit chan_steady;
     int start_cycle;
+    logic lomf_mid;
+    logic lomf_end;
+    bit lomf_end_open;
   } output_frame_t;
 
   logic clk;
@@ -111,7 +118,8 @@ module tb_rx_deframer;
     if (rst_n) begin
       if (deframer_client_info.valid && deframer_client_info.sof)
         outputs.push_back('{chan: CHAN_UNCHECKED, ctl_chan: CHAN_UNCHECKED, chan_steady: 1'b1,
-                          start_cycle: cycle});
+                          start_cycle: cycle, lomf_mid: 1'bx, lomf_end: 1'bx,
+                          lomf_end_open: 1'b0});
       if (deframer_client_info.valid && outputs.size() > 0) begin
         int word;
         word = int'(deframer_client_info.word);
@@ -119,6 +127,12 @@ module tb_rx_deframer;
         else if (word > FIRST_PAYLOAD_WORD && int'(deframer_client_chan) != outputs[$].chan)
           outputs[$].chan_steady = 1'b0;
         if (word == WORDS_PER_FRAME - 1) outputs[$].ctl_chan = int'(deframer_ctl_chan);
+        if (word == LOMF_MID_WORD) outputs[$].lomf_mid = deframer_ctl_lomf;
+        // Skip the end sample once the lock has dropped, because the rule leaves LOMF open there
+        if (word == WORDS_PER_FRAME - 1) begin
+          outputs[$].lomf_end = deframer_ctl_lomf;
+          outputs[$].lomf_end_open = !align_deframer_in_frame;
+        end
       end
       if (m_gcc_tvalid && m_gcc_tready) gcc_taken.push_back(m_gcc_tdata);
       if (deframer_ctl_gcc_drop) gcc_drops++;
@@ -521,6 +535,236 @@ module tb_rx_deframer;
     check_gcc_stream("backpressure", 1'b1);
   endtask
 
+  // Queue a 1x400G frame with a given counter
+  function automatic void add_counter_frame(logic [OH_FC_W-1:0] counter, bit relock = 1'b0,
+                                            bit deliver = 1'b1);
+    far_counter = counter;
+    add_frame(make_mode(CHAN_1X400), CHAN_1X400, deliver, relock);
+  endfunction
+
+  // Draw a counter that is not the previous one plus one
+  function automatic logic [OH_FC_W-1:0] wrong_counter(logic [OH_FC_W-1:0] previous);
+    logic [OH_FC_W-1:0] value;
+    case (random.below(6))
+      0: value = previous;
+      1: value = previous + 2;
+      2: value = (previous + 1) ^ (OH_FC_W'(1) << random.below(OH_FC_W));
+      3: value = previous - OH_FC_W'(random.range(1, 1000));
+      4: value = previous + 1 + OH_FC_W'(random.range(1, 1 << 20));
+      default: value = random.next();
+    endcase
+    if (value == previous + 1) value = previous + 3;
+    return value;
+  endfunction
+
+  // Expected loss of multiframe after each delivered frame, from the frame
+  // counter rule of the interface specification. A relock while a mismatch
+  // run or LOMF is pending leaves the state unknown until it is decided
+  // again, because the rule does not say whether a lock ends the run.
+  function automatic void expect_lomf(output int expected[$]);
+    int run;
+    int state;
+    bit have_reference;
+    logic [OH_FC_W-1:0] reference;
+    run = 0;
+    state = 0;
+    have_reference = 1'b0;
+    reference = '0;
+    foreach (plan[i]) begin
+      if (plan[i].relock || i == 0) begin
+        have_reference = 1'b0;
+        if (run != 0 || state != 0) begin
+          run   = 0;
+          state = LOMF_UNKNOWN;
+        end
+      end
+      if (!plan[i].deliver) continue;
+      if (have_reference) begin
+        if (plan[i].frame.counter == reference + 1) begin
+          run   = 0;
+          state = 0;
+        end else begin
+          run++;
+          if (run >= LOMF_ENTRY_RUN) state = 1;
+        end
+      end
+      have_reference = 1'b1;
+      reference = plan[i].frame.counter;
+      expected.push_back(state);
+    end
+  endfunction
+
+  // Compare LOMF in the middle and at the end of every output frame
+  task automatic check_lomf(string what);
+    int expected[$];
+    int entries;
+    int exits;
+    int unknown;
+    expect_lomf(expected);
+    report.check(outputs.size() == expected.size(), $sformatf(
+                 "%s: %0d frames output, %0d delivered", what, outputs.size(), expected.size()));
+    entries = 0;
+    exits   = 0;
+    unknown = 0;
+    foreach (outputs[f]) begin
+      if (f >= expected.size()) break;
+      if (f > 0 && expected[f] == 1 && expected[f-1] == 0) entries++;
+      if (f > 0 && expected[f] == 0 && expected[f-1] == 1) exits++;
+      if (expected[f] == LOMF_UNKNOWN) begin
+        unknown++;
+        continue;
+      end
+      report.check(outputs[f].lomf_mid === 1'(expected[f]) &&
+                   (outputs[f].lomf_end_open || outputs[f].lomf_end === 1'(expected[f])),
+                   $sformatf(
+                   "%s: output frame %0d (cycle %0d, counter 0x%08h) LOMF %b at word %0d, %b at word %0d, expected %0d",
+                   what,
+                   f,
+                   outputs[f].start_cycle,
+                   delivered_counter(f),
+                   outputs[f].lomf_mid,
+                   LOMF_MID_WORD,
+                   outputs[f].lomf_end,
+                   WORDS_PER_FRAME - 1,
+                   expected[f]
+                   ));
+    end
+    report.note($sformatf("%s: %0d frames, %0d LOMF entries, %0d exits, %0d left unchecked",
+                          what, expected.size(), entries, exits, unknown));
+  endtask
+
+  function automatic logic [OH_FC_W-1:0] delivered_counter(int index);
+    int count;
+    count = 0;
+    foreach (plan[i]) begin
+      if (!plan[i].deliver) continue;
+      if (count == index) return plan[i].frame.counter;
+      count++;
+    end
+    return '0;
+  endfunction
+
+  task automatic run_lomf_plan(string what);
+    outputs.delete();
+    play();
+    check_lomf(what);
+    plan.delete();
+  endtask
+
+  // Entry at exactly the third mismatch in a row, exit at the first match
+  task automatic test_lomf_directed();
+    logic [OH_FC_W-1:0] base;
+    base = random.next();
+
+    report.note("counting frames, then runs of one and two mismatches");
+    for (int n = 0; n < 3; n++) add_counter_frame(base + n);
+    add_counter_frame(base + 7);
+    add_counter_frame(base + 8);
+    add_counter_frame(base + 8);
+    add_counter_frame(base + 20);
+    add_counter_frame(base + 21);
+    add_counter_frame(base + 22);
+
+    report.note("three mismatches enter LOMF, more keep it, one match leaves");
+    add_counter_frame(base + 22);
+    add_counter_frame(base + 24);
+    add_counter_frame(base + 23);
+    add_counter_frame(base + 100);
+    add_counter_frame(base + 50);
+    add_counter_frame(base + 51);
+    add_counter_frame(base + 52);
+
+    report.note("a match between two pairs of mismatches restarts the run");
+    add_counter_frame(base + 60);
+    add_counter_frame(base + 70);
+    add_counter_frame(base + 71);
+    add_counter_frame(base + 80);
+    add_counter_frame(base + 90);
+    add_counter_frame(base + 91);
+
+    report.note("high counter bits and the wrap");
+    add_counter_frame((base + 92) ^ 32'h8000_0000);
+    add_counter_frame((base + 93) ^ 32'h8000_0000 ^ 32'h0000_0100);
+    add_counter_frame((base + 94) ^ 32'h0001_0000);
+    add_counter_frame(32'hFFFF_FFFE);
+    add_counter_frame(32'hFFFF_FFFF);
+    add_counter_frame(32'h0000_0000);
+    add_counter_frame(32'h0000_0001);
+
+    report.note("frames lost without a lock change are mismatches");
+    add_counter_frame(32'h0000_0002, 1'b0, 1'b0);
+    add_counter_frame(32'h0000_0003);
+    add_counter_frame(32'h0000_0004, 1'b0, 1'b0);
+    add_counter_frame(32'h0000_0005);
+    add_counter_frame(32'h0000_0006, 1'b0, 1'b0);
+    add_counter_frame(32'h0000_0007);
+    add_counter_frame(32'h0000_0008);
+    run_lomf_plan("LOMF entry and exit");
+
+    // The first frame after a lock only sets the reference, so a counter
+    // jump there followed by two mismatches leaves LOMF clear
+    report.note("relock with a counter jump, then two mismatches");
+    base = random.next();
+    for (int n = 0; n < 3; n++) add_counter_frame(base + n);
+    add_counter_frame(base + 5000, 1'b1);
+    add_counter_frame(base + 6000);
+    add_counter_frame(base + 7000);
+    add_counter_frame(base + 7001);
+    add_counter_frame(base + 9000, 1'b1);
+    add_counter_frame(base + 9000);
+    add_counter_frame(base + 9000);
+    add_counter_frame(base + 9000);
+    add_counter_frame(base + 9001);
+    run_lomf_plan("reference at lock");
+
+    // A relock in LOMF is left open by the rule, so only the frames after
+    // the next decision are checked
+    report.note("relock while in LOMF");
+    base = random.next();
+    add_counter_frame(base);
+    for (int n = 1; n < 4; n++) add_counter_frame(base + 10 * n);
+    add_counter_frame(base + 400, 1'b1);
+    add_counter_frame(base + 401);
+    add_counter_frame(base + 402);
+    add_counter_frame(base + 500);
+    add_counter_frame(base + 600);
+    add_counter_frame(base + 700);
+    add_counter_frame(base + 701);
+    run_lomf_plan("relock in LOMF");
+  endtask
+
+  // Random runs of matches and mismatches with relocks and the wrap
+  task automatic test_lomf_random();
+    logic [OH_FC_W-1:0] counter;
+    int frames;
+    int batch;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = LOMF_RANDOM_FRAMES;
+    batch = 0;
+    while (frames > 0) begin
+      int batch_frames;
+      batch_frames = frames > 60 ? 60 : frames;
+      frames -= batch_frames;
+      counter = random.percent(25) ? 32'hFFFF_FFFF - OH_FC_W'(random.below(40)) : random.next();
+      add_counter_frame(counter);
+      while (plan.size() < batch_frames) begin
+        int length;
+        bit relock;
+        length = random.range(1, 5);
+        relock = random.percent(8);
+        counter = random.percent(50) ? wrong_counter(counter) : counter + 1;
+        add_counter_frame(counter, relock);
+        for (int n = 1; n < length; n++) begin
+          counter = random.percent(30) ? counter + 1 : wrong_counter(counter);
+          add_counter_frame(counter, 1'b0, !random.percent(4));
+        end
+        length = random.range(1, 4);
+        for (int n = 0; n < length; n++) add_counter_frame(++counter);
+      end
+      batch++;
+      run_lomf_plan($sformatf("random batch %0d", batch));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "deframer_chan_relock";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -542,6 +786,8 @@ module tb_rx_deframer;
       "deframer_mode_errors": test_mode_errors();
       "deframer_gcc_srst": test_gcc_srst();
       "deframer_gcc_drop": test_gcc_drop();
+      "deframer_lomf_directed": test_lomf_directed();
+      "deframer_lomf_random": test_lomf_random();
       default: $fatal(1, "tb_rx_deframer: unknown test %s", test_name);
     endcase
     report.finish();
