@@ -27,6 +27,8 @@ fi
 # Build the testbenches side by side, two compile jobs each
 build_one() {
   local bench=$1
+  # Remove the old binary first, so a failed build never runs stale code
+  rm -f "$build_dir/tb_$bench/Vtb_$bench"
   if verilator "${verilator_flags[@]}" -j 2 --top-module "tb_$bench" \
       -Mdir "$build_dir/tb_$bench" -o "Vtb_$bench" -f "dv/tb/$bench/files.f" \
       > "$build_dir/logs/build_$bench.log" 2>&1; then
