@@ -32,7 +32,7 @@ declare -A unit_test=(
   [frame_aligner]="frame_aligner_threshold|frame_aligner_loss"
   [syn_gen]="syn_gen_random|syn_gen_encoded"
   [dec_lane]="dec_lane_vectors|dec_lane_random"
-  [rx_deframer]="deframer_mode_errors|deframer_gcc_drop|deframer_gcc_srst|deframer_chan_relock"
+  [rx_deframer]="deframer_mode_errors|deframer_gcc_drop|deframer_gcc_srst|deframer_chan_relock|deframer_lomf_directed|deframer_lomf_random"
   [client_rx]="none"
 )
 
