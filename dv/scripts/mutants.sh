@@ -100,7 +100,7 @@ run_row() {
   local copy="$build_dir/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv "$copy/"
+  cp -r rtl dv sw "$copy/"
   if [[ "$(sed -n "${number}p" "$copy/$file")" != "$old" ]]; then
     echo "GONE $id line $file:$number no longer holds its old text"
     return
