@@ -25,7 +25,7 @@ module acf_dec_lane
     LOCATOR_REJECT = 2'd3
   } locator_kind_e;
 
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 5;
 
   typedef gf_t [MAX_FLIPS-1:0] gf_triple_t;
   typedef logic [MAX_FLIPS-1:0][POS_W-1:0] pos_triple_t;
@@ -61,10 +61,11 @@ module acf_dec_lane
     end
   end
 
-  // Stage 1: locator terms and class
+  // Stage 1: locator terms, class and the product D E
   //
   // With D = S1^3 + S3 and N = S1^2 S3 + S5 the locator is z^3 + S1 z^2 + (N / D) z + sigma3.
-  // Substituting z = w + S1 leaves w^3 + (E / D) w + D with E = S1^2 D + N.
+  // Substituting z = w + S1 leaves w^3 + (E / D) w + D with E = S1^2 D + N = S1^5 + S5,
+  // so E needs one multiplier level and D E fits in the same stage.
   gf_t           s1_square;
   gf_t           s1_cube;
   gf_t           s1_fifth;
@@ -74,29 +75,30 @@ module acf_dec_lane
   logic          three_errors;
   locator_kind_e kind_stage1;
 
+  gf_t           product_q1;
   gf_t           denominator_q1;
   gf_t           linear_num_q1;
   logic          three_errors_q1;
   locator_kind_e kind_q1;
 
   always_comb begin
-    s1_square    = gf_square(lane_in_syn.s1);
-    s1_cube      = gf_mul(s1_square, lane_in_syn.s1);
-    s1_fifth     = gf_mul(gf_square(s1_square), lane_in_syn.s1);
-    denominator  = s1_cube ^ lane_in_syn.s3;
-    numerator    = gf_mul(s1_square, lane_in_syn.s3) ^ lane_in_syn.s5;
-    linear_num   = gf_mul(s1_square, denominator) ^ numerator;
+    s1_square   = gf_square(lane_in_syn.s1);
+    s1_cube     = gf_mul(s1_square, lane_in_syn.s1);
+    s1_fifth    = gf_mul(gf_square(s1_square), lane_in_syn.s1);
+    denominator = s1_cube ^ lane_in_syn.s3;
+    numerator   = gf_mul(s1_square, lane_in_syn.s3) ^ lane_in_syn.s5;
+    linear_num  = s1_fifth ^ lane_in_syn.s5;
 
     // Test sigma3 = (D^2 + S1 N) / D without dividing
     three_errors = (gf_square(denominator) ^ gf_mul(lane_in_syn.s1, numerator)) != '0;
 
-    // Classify, noting that S1^3 = S3 leaves at most one error
+    // Classify, noting that S1^3 = S3 leaves at most one error and that E = 0 means S1^5 = S5
     if (denominator != '0) begin
       // E = 0 leaves w^3 = D with a single root. It needs no test here because the
       // zero inverse then gives c = 0, which the root table marks as not found.
       kind_stage1 = LOCATOR_CUBIC;
     end else if (lane_in_syn.s1 != '0) begin
-      kind_stage1 = (s1_fifth == lane_in_syn.s5) ? LOCATOR_SINGLE : LOCATOR_REJECT;
+      kind_stage1 = (linear_num == '0) ? LOCATOR_SINGLE : LOCATOR_REJECT;
     end else if (lane_in_syn.s5 != '0) begin
       kind_stage1 = LOCATOR_REJECT;
     end else begin
@@ -114,18 +116,31 @@ module acf_dec_lane
 
   always_ff @(posedge clk) begin
     if (lane_in_valid) begin
+      product_q1      <= gf_mul(denominator, linear_num);
       denominator_q1  <= denominator;
       linear_num_q1   <= linear_num;
       three_errors_q1 <= three_errors;
     end
   end
 
-  // Stage 2: product D E for the shared inverse
-  gf_t           product_q2;
-  gf_t           denominator_q2;
-  gf_t           linear_num_q2;
+  // Stage 2: one inverse I = 1 / (D E) serves both divisions
+  //
+  // The root scale sqrt(E / D) is E sqrt(I) and the normalized constant c of y^3 + y + c,
+  // with w = sqrt(E / D) y, is D^4 I sqrt(I).
+  gf_t           product_inv;
+  gf_t           product_inv_sqrt;
+
+  gf_t           norm_constant_q2;
+  gf_t           root_scale_q2;
   logic          three_errors_q2;
   locator_kind_e kind_q2;
+
+  acf_gf_inv_rom u_product_inv (
+      .rom_addr(product_q1),
+      .rom_data(product_inv)
+  );
+
+  assign product_inv_sqrt = gf_sqrt(product_inv);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,80 +152,25 @@ module acf_dec_lane
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      product_q2      <= gf_mul(denominator_q1, linear_num_q1);
-      denominator_q2  <= denominator_q1;
-      linear_num_q2   <= linear_num_q1;
-      three_errors_q2 <= three_errors_q1;
+      norm_constant_q2 <= gf_mul(gf_mul(gf_square(gf_square(denominator_q1)), product_inv),
+                                 product_inv_sqrt);
+      root_scale_q2    <= gf_mul(linear_num_q1, product_inv_sqrt);
+      three_errors_q2  <= three_errors_q1;
     end
   end
 
-  // Stage 3: one inverse I = 1 / (D E) serves both divisions
-  //
-  // The root scale sqrt(E / D) is E sqrt(I) and the normalized constant D^4 I sqrt(I).
-  gf_t           product_inv;
-
-  gf_t           scaled_constant_q3;
-  gf_t           product_inv_q3;
-  gf_t           root_scale_q3;
-  logic          three_errors_q3;
-  locator_kind_e kind_q3;
-
-  acf_gf_inv_rom u_product_inv (
-      .rom_addr(product_q2),
-      .rom_data(product_inv)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kind_q3 <= LOCATOR_EMPTY;
-    end else if (valid_q[2]) begin
-      kind_q3 <= kind_q2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      scaled_constant_q3 <= gf_mul(gf_square(gf_square(denominator_q2)), product_inv);
-      product_inv_q3     <= product_inv;
-      root_scale_q3      <= gf_mul(linear_num_q2, gf_sqrt(product_inv));
-      three_errors_q3    <= three_errors_q2;
-    end
-  end
-
-  // Stage 4: normalized constant c of y^3 + y + c, with w = sqrt(E / D) y
-  gf_t           norm_constant_q4;
-  gf_t           root_scale_q4;
-  logic          three_errors_q4;
-  locator_kind_e kind_q4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kind_q4 <= LOCATOR_EMPTY;
-    end else if (valid_q[3]) begin
-      kind_q4 <= kind_q3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      norm_constant_q4 <= gf_mul(scaled_constant_q3, gf_sqrt(product_inv_q3));
-      root_scale_q4    <= root_scale_q3;
-      three_errors_q4  <= three_errors_q3;
-    end
-  end
-
-  // Stage 5: roots and locators
+  // Stage 3: roots and locators
   cubic_roots_t  roots;
   gf_triple_t    norm_roots;
   gf_triple_t    locator;
-  locator_kind_e kind_stage5;
+  locator_kind_e kind_stage3;
 
-  gf_triple_t    locator_q5;
-  logic          three_errors_q5;
-  locator_kind_e kind_q5;
+  gf_triple_t    locator_q3;
+  logic          three_errors_q3;
+  locator_kind_e kind_q3;
 
   acf_cubic_root_rom u_cubic_root (
-      .rom_addr(norm_constant_q4),
+      .rom_addr(norm_constant_q2),
       .rom_data(roots)
   );
 
@@ -219,58 +179,58 @@ module acf_dec_lane
 
     // Map back with z = sqrt(E / D) y + S1
     for (int k = 0; k < MAX_FLIPS; k++) begin
-      locator[k] = gf_mul(root_scale_q4, norm_roots[k]) ^ syn_q[4].s1;
+      locator[k] = gf_mul(root_scale_q2, norm_roots[k]) ^ syn_q[2].s1;
     end
 
     // Take a single error straight from S1
-    if (kind_q4 == LOCATOR_SINGLE) begin
+    if (kind_q2 == LOCATOR_SINGLE) begin
       locator    = '0;
-      locator[0] = syn_q[4].s1;
+      locator[0] = syn_q[2].s1;
     end
 
-    kind_stage5 = (kind_q4 == LOCATOR_CUBIC && !roots.found) ? LOCATOR_REJECT : kind_q4;
+    kind_stage3 = (kind_q2 == LOCATOR_CUBIC && !roots.found) ? LOCATOR_REJECT : kind_q2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q5 <= LOCATOR_EMPTY;
-    end else if (valid_q[4]) begin
-      kind_q5 <= kind_stage5;
+      kind_q3 <= LOCATOR_EMPTY;
+    end else if (valid_q[2]) begin
+      kind_q3 <= kind_stage3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      locator_q5      <= locator;
-      three_errors_q5 <= three_errors_q4;
+    if (valid_q[2]) begin
+      locator_q3      <= locator;
+      three_errors_q3 <= three_errors_q2;
     end
   end
 
-  // Stage 6: positions and range check
+  // Stage 4: positions and range check
   locator_pos_t  [MAX_FLIPS-1:0] position;
   logic          [MAX_FLIPS-1:0] root_zero;
   logic                          out_of_range;
   logic          [          1:0] bch_count;
-  locator_kind_e                 kind_stage6;
+  locator_kind_e                 kind_stage4;
 
-  pos_triple_t                   pos_q6;
-  logic          [          1:0] root_zero_q6;
-  logic          [          1:0] bch_count_q6;
-  locator_kind_e                 kind_q6;
+  pos_triple_t                   pos_q4;
+  logic          [          1:0] root_zero_q4;
+  logic          [          1:0] bch_count_q4;
+  locator_kind_e                 kind_q4;
 
   for (genvar k = 0; k < MAX_FLIPS; k++) begin : g_log
     acf_gf_log_rom u_log (
-        .rom_addr(locator_q5[k]),
+        .rom_addr(locator_q3[k]),
         .rom_data(position[k])
     );
-    assign root_zero[k] = (locator_q5[k] == '0);
+    assign root_zero[k] = (locator_q3[k] == '0);
   end
 
   // Reject locators in the shortened part, except the zero root of a two-error locator
   always_comb begin
     out_of_range = 1'b0;
     bch_count    = 2'd0;
-    case (kind_q5)
+    case (kind_q3)
       LOCATOR_SINGLE: begin
         out_of_range = !position[0].valid;
         bch_count    = 2'd1;
@@ -279,42 +239,42 @@ module acf_dec_lane
         for (int k = 0; k < MAX_FLIPS; k++) begin
           if (!root_zero[k] && !position[k].valid) out_of_range = 1'b1;
         end
-        bch_count = three_errors_q5 ? 2'd3 : 2'd2;
+        bch_count = three_errors_q3 ? 2'd3 : 2'd2;
       end
       default: ;
     endcase
-    kind_stage6 = out_of_range ? LOCATOR_REJECT : kind_q5;
+    kind_stage4 = out_of_range ? LOCATOR_REJECT : kind_q3;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q6 <= LOCATOR_EMPTY;
-    end else if (valid_q[5]) begin
-      kind_q6 <= kind_stage6;
+      kind_q4 <= LOCATOR_EMPTY;
+    end else if (valid_q[3]) begin
+      kind_q4 <= kind_stage4;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
+    if (valid_q[3]) begin
       for (int k = 0; k < MAX_FLIPS; k++) begin
-        pos_q6[k] <= position[k].pos;
+        pos_q4[k] <= position[k].pos;
       end
-      root_zero_q6 <= root_zero[1:0];
-      bch_count_q6 <= bch_count;
+      root_zero_q4 <= root_zero[1:0];
+      bch_count_q4 <= bch_count;
     end
   end
 
-  // Stage 7: pack positions and apply the overall parity
+  // Stage 5: pack positions and apply the overall parity
   pos_triple_t packed_pos;
   logic        parity_mismatch;
   dec_result_t result;
 
-  dec_result_t result_q7;
+  dec_result_t result_q5;
 
   always_comb begin
     // Drop the zero root that a two-error locator carries
-    packed_pos = pos_q6;
-    case (kind_q6)
+    packed_pos = pos_q4;
+    case (kind_q4)
       LOCATOR_EMPTY: begin
         packed_pos = '0;
       end
@@ -323,9 +283,9 @@ module acf_dec_lane
         packed_pos[2] = '0;
       end
       LOCATOR_CUBIC: begin
-        if (bch_count_q6 == 2'd2) begin
-          if (root_zero_q6[0]) packed_pos[0] = pos_q6[2];
-          else if (root_zero_q6[1]) packed_pos[1] = pos_q6[2];
+        if (bch_count_q4 == 2'd2) begin
+          if (root_zero_q4[0]) packed_pos[0] = pos_q4[2];
+          else if (root_zero_q4[1]) packed_pos[1] = pos_q4[2];
           packed_pos[2] = '0;
         end
       end
@@ -333,25 +293,25 @@ module acf_dec_lane
     endcase
 
     // Flip the overall parity bit when fewer than three errors leave P unmatched
-    parity_mismatch = bch_count_q6[0] ^ syn_q[6].par;
+    parity_mismatch = bch_count_q4[0] ^ syn_q[4].par;
     result = '0;
-    if (kind_q6 != LOCATOR_REJECT && !(parity_mismatch && bch_count_q6 == 2'd3)) begin
-      result.count = bch_count_q6 + {1'b0, parity_mismatch};
+    if (kind_q4 != LOCATOR_REJECT && !(parity_mismatch && bch_count_q4 == 2'd3)) begin
+      result.count = bch_count_q4 + {1'b0, parity_mismatch};
       result.pos   = packed_pos;
-      if (parity_mismatch) result.pos[bch_count_q6] = POS_W'(PARITY_POS);
+      if (parity_mismatch) result.pos[bch_count_q4] = POS_W'(PARITY_POS);
     end else begin
       result.fail = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      result_q7 <= result;
+    if (valid_q[4]) begin
+      result_q5 <= result;
     end
   end
 
   assign lane_out_valid  = valid_q[LANE_LAT];
-  assign lane_out_result = result_q7;
+  assign lane_out_result = result_q5;
   assign lane_out_tag    = tag_q[LANE_LAT];
   assign lane_out_syn    = syn_q[LANE_LAT];
 
