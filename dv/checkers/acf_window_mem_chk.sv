@@ -5,29 +5,34 @@ module acf_window_mem_chk
   import acf_core_pkg::*;
   import acf_window_mem_pkg::*;
 (
-    input logic                                         clk,
+    input logic clk,
     // Reset both clears the trackers and disables the assertions
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                         rst_n,
+    input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                         sched_core_flush,
+    input logic sched_core_flush,
     // Blocks are output in order, so the model needs only the close count
     /* verilator lint_off UNUSEDSIGNAL */
-    input close_event_t                                 sched_window_close,
+    input close_event_t sched_window_close,
     /* verilator lint_on UNUSEDSIGNAL */
-    input fm_queue_view_t [FM_BANKS-1:0]                window_upd_fm_queue,
+    input set_event_t sched_window_clear,
+    input fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
+    input fm_queue_state_t [FM_BANKS-1:0] window_upd_fm_state,
     // Only the control fields of the outputs are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input rx_word_t                                     window_deframer_word,
-    input rx_word_t                                     window_deframer_next_word,
-    input out_read_t                                    read_q,
+    input rx_word_t window_deframer_word,
+    input rx_word_t window_deframer_next_word,
+    input out_read_t read_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [FM_BANKS-1:0]                map_inflight,
-    input logic           [FM_BANKS-1:0]                map_ram_en,
-    input logic           [FM_BANKS-1:0]                map_ram_we,
-    input logic           [FM_BANKS-1:0][FM_ADDR_W-1:0] map_ram_addr,
-    input logic           [DL_BANKS-1:0]                delay_buffer_valid,
-    input logic           [DL_BANKS-1:0]                delay_buffer_load
+    input logic [FM_BANKS-1:0] map_inflight,
+    input logic [FM_BANKS-1:0] map_ram_en,
+    input logic [FM_BANKS-1:0] map_ram_we,
+    input logic [FM_BANKS-1:0][FM_ADDR_W-1:0] map_ram_addr,
+    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0] map_tag_q1,
+    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
+    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word,
+    input logic [DL_BANKS-1:0] delay_buffer_valid,
+    input logic [DL_BANKS-1:0] delay_buffer_load
 );
 
   localparam int PAIR_LIST[CATCHUP_PAIRS] = '{
@@ -56,21 +61,246 @@ module acf_window_mem_chk
     bit second;
   } expected_t;
 
-  // Queues and in-flight read-modify-writes
+  // Model the flip-map queues from the ports, the reads and the port rule alone
+  // The model is a testbench process, so it uses blocking assignments in order
+  /* verilator lint_off BLKSEQ */
+  localparam int MODEL_SLOTS = FM_Q_DEPTH + FM_NEW_MAX;
+
+  typedef logic [FM_SEG_W-1:0] mask_t;
+  typedef logic [FM_ADDR_W-1:0] addr_t;
+
+  int    model_occ      [  FM_BANKS];
+  addr_t model_addr     [  FM_BANKS] [MODEL_SLOTS];
+  bit    model_inflight [  FM_BANKS];
+  addr_t model_rmw_addr [  FM_BANKS];
+  mask_t model_word     [  FM_BANKS] [   FM_WORDS];
+  bit    expect_valid   [PAIR_SLOTS];
+  mask_t expect_flips   [PAIR_SLOTS] [FM_SEGMENTS];
+  int    expect_pair    [PAIR_SLOTS];
+
+  // Output reads that needed forwarding, for the testbench to require
+  int    cover_words;
+  int    cover_queued;
+  int    cover_repeated;
+  int    cover_inflight;
+
+  // Find the word each bank serves to the output read
+  function automatic bit out_read_of(input int bank, output addr_t addr);
+    out_pair_t pair[PAIR_SLOTS];
+    pair[0] = read_q.first;
+    pair[1] = read_q.second;
+    addr = '0;
+    if (!read_q.valid) return 1'b0;
+    for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
+      if (pair[slot].valid && int'(pair[slot].row) == bank / FM_COLS) begin
+        addr = pair[slot].addr;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cover_words    = 0;
+      cover_queued   = 0;
+      cover_repeated = 0;
+      cover_inflight = 0;
+      foreach (model_occ[bank]) begin
+        model_occ[bank] = 0;
+        model_inflight[bank] = 1'b0;
+        foreach (model_word[bank][word]) model_word[bank][word] = '0;
+      end
+      expect_valid = '{default: 1'b0};
+    end else begin
+      // Compare the merged flips of the last read with the model words
+      for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
+        if (expect_valid[slot]) begin
+          for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
+            mask_t flips;
+            flips = (map_tag_q1[slot][segment] ? map_ram_word[slot][segment] : '0)
+                ^ map_forward_q1[slot][segment];
+            a_merge_flips :
+            assert (flips == expect_flips[slot][segment])
+            else
+              $error(
+                  "row pair %0d segment %0d: merged flips differ from the requested ones in %0d bits",
+                  expect_pair[slot],
+                  segment,
+                  $countones(
+                      flips ^ expect_flips[slot][segment]
+                  )
+              );
+          end
+        end
+        expect_valid[slot] = 1'b0;
+      end
+
+      // Take the words of this read before any update of the cycle
+      if (read_q.valid) begin
+        for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
+          int pair;
+          int addr;
+          if (slot == 0 || read_q.second.valid) begin
+            pair = (slot == 0) ? int'(read_q.first.pair) : int'(read_q.first.pair) + 1;
+            addr = int'(read_q.block_slot) * FM_WORDS_PER_BLOCK + pair / FM_ROWS;
+            expect_valid[slot] = !sched_core_flush;
+            expect_pair[slot] = pair;
+            for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
+              int bank;
+              bank = (pair % FM_ROWS) * FM_COLS + (segment + pair) % FM_COLS;
+              expect_flips[slot][segment] = model_word[bank][addr];
+              if (model_word[bank][addr] != '0) cover_words++;
+            end
+          end
+        end
+      end
+
+      for (int bank = 0; bank < FM_BANKS; bank++) begin
+        bit    out_read;
+        addr_t out_addr;
+        bit    pop;
+        bit    write;
+        int    staying;
+        int    appends;
+        out_read = out_read_of(bank, out_addr);
+        pop      = model_occ[bank] != 0 && !model_inflight[bank] && !out_read;
+        write    = model_inflight[bank] && !out_read;
+        staying  = model_occ[bank] - int'(pop);
+
+        // Count the forwarding cases of this read
+        if (out_read) begin
+          int queued_hits;
+          queued_hits = 0;
+          for (int e = 0; e < model_occ[bank]; e++) begin
+            if (model_addr[bank][e] == out_addr) queued_hits++;
+          end
+          if (queued_hits >= 1) cover_queued++;
+          if (queued_hits >= 2) cover_repeated++;
+          if (model_inflight[bank] && model_rmw_addr[bank] == out_addr) cover_inflight++;
+        end
+
+        // Queue state shown to acceptance
+        a_queue_occ :
+        assert (int'(window_upd_fm_state[bank].occ) == model_occ[bank])
+        else
+          $error(
+              "flip-map queue %0d shows %0d entries, %0d queued",
+              bank,
+              window_upd_fm_state[bank].occ,
+              model_occ[bank]
+          );
+
+        a_queue_pop :
+        assert (window_upd_fm_state[bank].pop == pop)
+        else $error("flip-map queue %0d pop %b against the port rule", bank, !pop);
+
+        if (model_occ[bank] != 0) begin
+          a_queue_tail :
+          assert (window_upd_fm_state[bank].tail_addr == model_addr[bank][model_occ[bank]-1])
+          else
+            $error(
+                "flip-map queue %0d tail address %0d, newest entry %0d",
+                bank,
+                window_upd_fm_state[bank].tail_addr,
+                model_addr[bank][model_occ[bank]-1]
+            );
+        end
+
+        // Port use of the read-modify-write
+        a_rmw_write :
+        assert (map_ram_we[bank] == write
+                && (!write || map_ram_en[bank] && map_ram_addr[bank] == model_rmw_addr[bank]))
+        else
+          $error("flip-map bank %0d write %b, port rule gives %b", bank, map_ram_we[bank], write);
+
+        if (pop) begin
+          a_rmw_read :
+          assert (map_ram_en[bank] && !map_ram_we[bank] && map_ram_addr[bank] == model_addr[bank][0])
+          else $error("flip-map bank %0d does not read its head word", bank);
+        end
+
+        // Requests of acceptance
+        appends = 0;
+        for (int port = 0; port < FM_NEW_MAX; port++) begin
+          fm_port_t request;
+          request = upd_window_fm_port[bank][port];
+          if (request.valid && request.merge) begin
+            a_merge_tail :
+            assert (staying >= 1 && request.addr == model_addr[bank][model_occ[bank]-1])
+            else
+              $error(
+                  "flip-map queue %0d merges port %0d (word %0d) with %0d entries staying, tail word %0d",
+                  bank,
+                  port,
+                  request.addr,
+                  staying,
+                  model_addr[bank][model_occ[bank]-1]
+              );
+          end
+          if (request.valid && !request.merge) appends++;
+        end
+
+        a_queue_depth :
+        assert (staying + appends <= FM_Q_DEPTH)
+        else $error("flip-map queue %0d would hold %0d entries", bank, staying + appends);
+
+        if (sched_core_flush) begin
+          model_occ[bank] = 0;
+          model_inflight[bank] = 1'b0;
+        end else begin
+          // Retire the write and start the next one
+          if (write) model_inflight[bank] = 1'b0;
+          if (pop) begin
+            model_inflight[bank] = 1'b1;
+            model_rmw_addr[bank] = model_addr[bank][0];
+            for (int e = 1; e < MODEL_SLOTS; e++) begin
+              model_addr[bank][e-1] = model_addr[bank][e];
+            end
+            model_occ[bank]--;
+          end
+
+          // Append in rank order, merges leave the addresses as they are
+          for (int port = 0; port < FM_NEW_MAX; port++) begin
+            fm_port_t request;
+            request = upd_window_fm_port[bank][port];
+            if (request.valid && !request.merge && model_occ[bank] < MODEL_SLOTS) begin
+              model_addr[bank][model_occ[bank]] = request.addr;
+              model_occ[bank]++;
+            end
+          end
+        end
+      end
+
+      // Keep the requested flips of every word, cleared with its block slot
+      if (sched_core_flush) begin
+        foreach (model_word[bank, word]) model_word[bank][word] = '0;
+      end else begin
+        if (sched_window_clear.valid) begin
+          for (int bank = 0; bank < FM_BANKS; bank++) begin
+            for (int word = 0; word < FM_WORDS_PER_BLOCK; word++) begin
+              model_word[bank][int'(sched_window_clear.index)*FM_WORDS_PER_BLOCK+word] = '0;
+            end
+          end
+        end
+        for (int bank = 0; bank < FM_BANKS; bank++) begin
+          for (int port = 0; port < FM_NEW_MAX; port++) begin
+            if (upd_window_fm_port[bank][port].valid) begin
+              model_word[bank][upd_window_fm_port[bank][port].addr] ^=
+                  upd_window_fm_port[bank][port].mask;
+            end
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // One read-modify-write in flight, and a write only for it
   for (genvar bank = 0; bank < FM_BANKS; bank++) begin : g_bank
-    a_queue_depth :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        window_upd_fm_queue[bank].occ <= FM_Q_COUNT_W'(FM_Q_DEPTH))
-    else $error("flip-map queue %0d above its depth", bank);
-
-    a_pop_needs_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        window_upd_fm_queue[bank].pop |-> window_upd_fm_queue[bank].occ != '0)
-    else $error("flip-map queue %0d pops while empty", bank);
-
     a_one_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
-        window_upd_fm_queue[bank].pop |-> !map_inflight[bank])
+        window_upd_fm_state[bank].pop |-> !map_inflight[bank])
     else $error("flip-map bank %0d starts a second read-modify-write", bank);
 
     a_write_in_flight :

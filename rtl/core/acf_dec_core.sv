@@ -23,15 +23,28 @@ module acf_dec_core
     output logic       [           W_W-1:0] core_ctl_w_in_use
 );
 
-  logic                                          sched_core_flush;
-  logic           [SET_SEL_W-1:0]                sched_upd_forming;
-  slot_state_t                                   sched_upd_slot;
-  set_event_t                                    sched_upd_retire;
-  close_event_t                                  sched_window_close;
-  set_event_t                                    sched_window_clear;
-  fm_queue_view_t [ FM_BANKS-1:0]                window_upd_fm_queue;
-  fm_push_t       [    LANES-1:0][MAX_FLIPS-1:0] upd_window_fm_push;
-  scan_result_t                                  upd_window_scan;
+  logic                                            sched_core_flush;
+  logic            [SET_SEL_W-1:0]                 sched_upd_forming;
+  slot_state_t                                     sched_upd_slot;
+  set_event_t                                      sched_upd_retire;
+  close_event_t                                    sched_window_close;
+  set_event_t                                      sched_window_clear;
+  scan_result_t                                    upd_window_scan;
+  fm_port_t        [ FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port;
+
+  // The update path still has the per-flip interface, so both sides are tied off here
+  fm_queue_view_t  [ FM_BANKS-1:0]                 window_upd_fm_queue;
+  /* verilator lint_off UNUSEDSIGNAL */
+  fm_queue_state_t [ FM_BANKS-1:0]                 window_upd_fm_state;
+  fm_push_t        [    LANES-1:0][ MAX_FLIPS-1:0] upd_window_fm_push;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int bank = 0; bank < FM_BANKS; bank++) begin
+      window_upd_fm_queue[bank] = '0;
+      for (int port = 0; port < FM_NEW_MAX; port++) upd_window_fm_port[bank][port] = '0;
+    end
+  end
 
   // Epochs, slots and window bookkeeping
   acf_iter_sched u_iter_sched (
@@ -74,9 +87,9 @@ module acf_dec_core
       .sched_core_flush         (sched_core_flush),
       .sched_window_close       (sched_window_close),
       .sched_window_clear       (sched_window_clear),
-      .upd_window_fm_push       (upd_window_fm_push),
+      .upd_window_fm_port       (upd_window_fm_port),
       .upd_window_scan          (upd_window_scan),
-      .window_upd_fm_queue      (window_upd_fm_queue),
+      .window_upd_fm_state      (window_upd_fm_state),
       .window_deframer_word     (window_deframer_word),
       .window_deframer_next_word(window_deframer_next_word),
       .window_ctl_corr_ones     (window_ctl_corr_ones),

@@ -82,12 +82,12 @@ module acf_dec_lane
   locator_kind_e kind_q1;
 
   always_comb begin
-    s1_square   = gf_square(lane_in_syn.s1);
-    s1_cube     = gf_mul(s1_square, lane_in_syn.s1);
-    s1_fifth    = gf_mul(gf_square(s1_square), lane_in_syn.s1);
-    denominator = s1_cube ^ lane_in_syn.s3;
-    numerator   = gf_mul(s1_square, lane_in_syn.s3) ^ lane_in_syn.s5;
-    linear_num  = s1_fifth ^ lane_in_syn.s5;
+    s1_square    = gf_square(lane_in_syn.s1);
+    s1_cube      = gf_mul(s1_square, lane_in_syn.s1);
+    s1_fifth     = gf_mul(gf_square(s1_square), lane_in_syn.s1);
+    denominator  = s1_cube ^ lane_in_syn.s3;
+    numerator    = gf_mul(s1_square, lane_in_syn.s3) ^ lane_in_syn.s5;
+    linear_num   = s1_fifth ^ lane_in_syn.s5;
 
     // Test sigma3 = (D^2 + S1 N) / D without dividing
     three_errors = (gf_square(denominator) ^ gf_mul(lane_in_syn.s1, numerator)) != '0;
@@ -152,10 +152,11 @@ module acf_dec_lane
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      norm_constant_q2 <= gf_mul(gf_mul(gf_square(gf_square(denominator_q1)), product_inv),
-                                 product_inv_sqrt);
-      root_scale_q2    <= gf_mul(linear_num_q1, product_inv_sqrt);
-      three_errors_q2  <= three_errors_q1;
+      norm_constant_q2 <= gf_mul(
+          gf_mul(gf_square(gf_square(denominator_q1)), product_inv), product_inv_sqrt
+      );
+      root_scale_q2 <= gf_mul(linear_num_q1, product_inv_sqrt);
+      three_errors_q2 <= three_errors_q1;
     end
   end
 

@@ -5,27 +5,25 @@ module acf_flip_map
   import acf_core_pkg::*;
   import acf_window_mem_pkg::*;
 (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           map_flush,
-    input  fm_push_t       [     LANES-1:0][  MAX_FLIPS-1:0]               upd_window_fm_push,
-    input  set_event_t                                                     sched_window_clear,
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            map_flush,
+    input  fm_port_t        [  FM_BANKS-1:0][ FM_NEW_MAX-1:0]               upd_window_fm_port,
+    input  set_event_t                                                      sched_window_clear,
     // The flip map needs only the banks and addresses of the read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  out_read_t                                                      map_read,
+    input  out_read_t                                                       map_read,
     /* verilator lint_on UNUSEDSIGNAL */
-    output fm_queue_view_t [  FM_BANKS-1:0]                                window_upd_fm_queue,
-    output logic           [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0]               map_tag_q1,
-    output logic           [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
-    output logic           [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word,
-    output logic           [  FM_BANKS-1:0]                                map_inflight,
-    output logic           [  FM_BANKS-1:0]                                map_ram_en,
-    output logic           [  FM_BANKS-1:0]                                map_ram_we,
-    output logic           [  FM_BANKS-1:0][  FM_ADDR_W-1:0]               map_ram_addr
+    output fm_queue_state_t [  FM_BANKS-1:0]                                window_upd_fm_state,
+    output logic            [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0]               map_tag_q1,
+    output logic            [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
+    output logic            [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word,
+    output logic            [  FM_BANKS-1:0]                                map_inflight,
+    output logic            [  FM_BANKS-1:0]                                map_ram_en,
+    output logic            [  FM_BANKS-1:0]                                map_ram_we,
+    output logic            [  FM_BANKS-1:0][  FM_ADDR_W-1:0]               map_ram_addr
 );
 
-  fm_push_t [PUSH_RECORDS-1:0] push;
-  fm_push_t [PUSH_RECORDS-1:0] push_q1;
   out_pair_t [PAIR_SLOTS-1:0] read_pair;
   logic [PAIR_SLOTS-1:0][FM_ROW_W-1:0] row_q1;
   logic [PAIR_SLOTS-1:0][FM_COL_W-1:0] rotate_q1;
@@ -36,20 +34,8 @@ module acf_flip_map
   logic [FM_BANKS-1:0][FM_SEG_W-1:0] bank_out_forward;
   logic [FM_BANKS-1:0][FM_SEG_W-1:0] bank_ram_rdata;
 
-  assign push = upd_window_fm_push;
   assign read_pair[0] = map_read.first;
   assign read_pair[1] = map_read.second;
-
-  // Register the pushes for the mask update of the next cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_q1 <= '0;
-    end else if (map_flush) begin
-      push_q1 <= '0;
-    end else begin
-      push_q1 <= push;
-    end
-  end
 
   // Give the output read its banks
   always_comb begin
@@ -74,20 +60,16 @@ module acf_flip_map
     for (genvar col = 0; col < FM_COLS; col++) begin : g_col
       localparam int unsigned BANK = row * FM_COLS + col;
 
-      acf_fm_bank #(
-          .BANK_ROW(FM_ROW_W'(row)),
-          .BANK_COL(FM_COL_W'(col))
-      ) u_bank (
+      acf_fm_bank u_bank (
           .clk             (clk),
           .rst_n           (rst_n),
           .bank_flush      (map_flush),
-          .bank_push       (push),
-          .bank_push_q1    (push_q1),
+          .bank_port       (upd_window_fm_port[BANK]),
           .bank_clear      (sched_window_clear.valid),
           .bank_clear_slot (sched_window_clear.index),
           .bank_out_read   (bank_out_read[BANK]),
           .bank_out_addr   (bank_out_addr[BANK]),
-          .bank_view       (window_upd_fm_queue[BANK]),
+          .bank_state      (window_upd_fm_state[BANK]),
           .bank_out_tag    (bank_out_tag[BANK]),
           .bank_out_forward(bank_out_forward[BANK]),
           .bank_ram_rdata  (bank_ram_rdata[BANK]),

@@ -4,36 +4,33 @@ module acf_fm_bank
   import acf_pkg::*;
   import acf_core_pkg::*;
   import acf_window_mem_pkg::*;
-#(
-    parameter logic [FM_ROW_W-1:0] BANK_ROW = '0,
-    parameter logic [FM_COL_W-1:0] BANK_COL = '0
-) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              bank_flush,
-    input  fm_push_t       [PUSH_RECORDS-1:0] bank_push,
-    input  fm_push_t       [PUSH_RECORDS-1:0] bank_push_q1,
-    input  logic                              bank_clear,
-    input  logic           [   SET_SEL_W-1:0] bank_clear_slot,
-    input  logic                              bank_out_read,
-    input  logic           [   FM_ADDR_W-1:0] bank_out_addr,
-    output fm_queue_view_t                    bank_view,
-    output logic                              bank_out_tag,
-    output logic           [    FM_SEG_W-1:0] bank_out_forward,
-    output logic           [    FM_SEG_W-1:0] bank_ram_rdata,
-    output logic                              bank_inflight,
-    output logic                              bank_ram_en,
-    output logic                              bank_ram_we,
-    output logic           [   FM_ADDR_W-1:0] bank_ram_addr
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             bank_flush,
+    input  fm_port_t        [FM_NEW_MAX-1:0] bank_port,
+    input  logic                             bank_clear,
+    input  logic            [ SET_SEL_W-1:0] bank_clear_slot,
+    input  logic                             bank_out_read,
+    input  logic            [ FM_ADDR_W-1:0] bank_out_addr,
+    output fm_queue_state_t                  bank_state,
+    output logic                             bank_out_tag,
+    output logic            [  FM_SEG_W-1:0] bank_out_forward,
+    output logic            [  FM_SEG_W-1:0] bank_ram_rdata,
+    output logic                             bank_inflight,
+    output logic                             bank_ram_en,
+    output logic                             bank_ram_we,
+    output logic            [ FM_ADDR_W-1:0] bank_ram_addr
 );
 
   typedef logic [FM_Q_COUNT_W-1:0] count_t;
+  typedef logic [FM_Q_IDX_W-1:0] index_t;
 
+  // The queue is a ring, so an entry never moves between pushes and its pop
   count_t                                 occupancy_q;
+  index_t                                 head_q;
   logic   [FM_Q_DEPTH-1:0][FM_ADDR_W-1:0] entry_addr_q;
   logic   [FM_Q_DEPTH-1:0][ FM_SEG_W-1:0] entry_mask_q;
-  logic                                   pop_q1;
-  count_t                                 base_q1;
   logic                                   inflight_valid_q;
   logic                                   inflight_held_q;
   logic   [ FM_ADDR_W-1:0]                inflight_addr_q;
@@ -42,101 +39,85 @@ module acf_fm_bank
   logic   [  FM_WORDS-1:0]                tag_next;
 
   logic                                   pop;
-  count_t                                 base;
-  count_t                                 occupancy_next;
-  logic   [FM_Q_DEPTH-1:0]                new_hit;
-  logic   [FM_Q_DEPTH-1:0][FM_ADDR_W-1:0] new_addr;
-  logic   [FM_Q_DEPTH-1:0][ FM_SEG_W-1:0] pending;
-  logic   [FM_Q_DEPTH-1:0][ FM_SEG_W-1:0] mask_now;
   logic                                   rmw_write;
+  count_t                                 staying;
+  index_t                                 tail;
+  index_t                                 append_first;
+  index_t                                 append_second;
+  logic   [FM_NEW_MAX-1:0]                port_append;
+  logic   [FM_NEW_MAX-1:0]                port_merge;
+  count_t                                 appended;
+  logic   [  FM_SEG_W-1:0]                merge_mask;
+  index_t [FM_Q_DEPTH-1:0]                entry_age;
+  logic   [FM_Q_DEPTH-1:0]                entry_valid;
+  logic   [FM_Q_DEPTH-1:0]                take_first;
+  logic   [FM_Q_DEPTH-1:0]                take_second;
+  logic   [FM_Q_DEPTH-1:0]                take_merge;
+  logic   [FM_Q_DEPTH-1:0]                entry_load;
   logic                                   rmw_tag;
   logic   [  FM_SEG_W-1:0]                rmw_data;
   logic                                   inflight_match;
   logic   [  FM_SEG_W-1:0]                queued_mask;
 
+  if (FM_NEW_MAX != 2 || FM_Q_DEPTH != (1 << FM_Q_IDX_W)) begin : g_shape_check
+    $error("acf_fm_bank takes two ports into a ring of a power-of-two depth");
+  end
+
   // Pick the port owner: output read, in-flight write, head read
   assign pop = (occupancy_q != '0) && !inflight_valid_q && !bank_out_read;
   assign rmw_write = inflight_valid_q && !bank_out_read;
-  assign base = occupancy_q - count_t'(pop);
+  assign staying = occupancy_q - count_t'(pop);
 
-  // Place new entries behind the kept ones
+  // Locate the tail and the free slots behind it
   always_comb begin
-    new_hit  = '0;
-    new_addr = '0;
-    for (int i = 0; i < PUSH_RECORDS; i++) begin
-      if (bank_push[i].valid && bank_push[i].row == BANK_ROW && bank_push[i].col == BANK_COL
-          && !bank_push[i].merge) begin
-        for (int e = 0; e < FM_Q_DEPTH; e++) begin
-          if (base + count_t'(bank_push[i].entry) == count_t'(e)) begin
-            new_hit[e]  = 1'b1;
-            new_addr[e] = new_addr[e] | bank_push[i].addr;
-          end
-        end
-      end
+    appended   = '0;
+    merge_mask = '0;
+    for (int port = 0; port < FM_NEW_MAX; port++) begin
+      port_append[port] = bank_port[port].valid && !bank_port[port].merge;
+      port_merge[port]  = bank_port[port].valid && bank_port[port].merge;
+      appended          = appended + count_t'(port_append[port]);
+      if (port_merge[port]) merge_mask = merge_mask ^ bank_port[port].mask;
+    end
+    tail          = head_q + index_t'(occupancy_q) - index_t'(1);
+    append_first  = head_q + index_t'(occupancy_q);
+    append_second = append_first + index_t'(port_append[0]);
+  end
+
+  // Give each slot one source: a port, or itself with the merged masks
+  always_comb begin
+    for (int e = 0; e < FM_Q_DEPTH; e++) begin
+      entry_age[e]   = index_t'(e) - head_q;
+      entry_valid[e] = {1'b0, entry_age[e]} < occupancy_q;
+      take_first[e]  = port_append[0] && append_first == index_t'(e);
+      take_second[e] = port_append[1] && append_second == index_t'(e);
+      take_merge[e]  = (port_merge != '0) && staying != '0 && tail == index_t'(e);
+      entry_load[e]  = take_first[e] || take_second[e] || take_merge[e];
     end
   end
 
-  // Apply the mask bits of the last cycle's pushes.
-  // Masks land one cycle after their addresses to keep the one-hot decode off the acceptance path,
-  // so every reader of a mask uses mask_now.
-  always_comb begin
-    pending = '0;
-    for (int i = 0; i < PUSH_RECORDS; i++) begin
-      if (bank_push_q1[i].valid && bank_push_q1[i].row == BANK_ROW
-          && bank_push_q1[i].col == BANK_COL) begin
-        for (int e = 0; e < FM_Q_DEPTH; e++) begin
-          if ((bank_push_q1[i].merge
-               && count_t'(bank_push_q1[i].entry) - count_t'(pop_q1) == count_t'(e))
-              || (!bank_push_q1[i].merge
-                  && base_q1 + count_t'(bank_push_q1[i].entry) == count_t'(e))) begin
-            pending[e][bank_push_q1[i].bit_index] = 1'b1;
-          end
-        end
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FM_Q_DEPTH; e++) begin
+      if (take_first[e] || take_second[e]) begin
+        entry_addr_q[e] <= take_first[e] ? bank_port[0].addr : bank_port[1].addr;
       end
-    end
-    for (int e = 0; e < FM_Q_DEPTH; e++) begin
-      mask_now[e] = entry_mask_q[e] ^ pending[e];
-    end
-  end
-
-  // Update the queue
-  always_comb begin
-    occupancy_next = base;
-    for (int e = 0; e < FM_Q_DEPTH; e++) begin
-      if (new_hit[e]) occupancy_next = count_t'(e + 1);
+      if (entry_load[e]) begin
+        if (take_first[e]) entry_mask_q[e] <= bank_port[0].mask;
+        else if (take_second[e]) entry_mask_q[e] <= bank_port[1].mask;
+        else entry_mask_q[e] <= entry_mask_q[e] ^ merge_mask;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy_q <= '0;
-      pop_q1      <= 1'b0;
-      base_q1     <= '0;
+      head_q      <= '0;
     end else if (bank_flush) begin
       occupancy_q <= '0;
-      pop_q1      <= 1'b0;
-      base_q1     <= '0;
+      head_q      <= '0;
     end else begin
-      pop_q1 <= pop;
-      base_q1 <= base;
-      occupancy_q <= occupancy_next;
-    end
-  end
-
-  // Shift entries on a pop, new masks start empty
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < FM_Q_DEPTH; e++) begin
-      if (count_t'(e) < base) begin
-        if (pop) begin
-          entry_addr_q[e] <= entry_addr_q[(e+1)%FM_Q_DEPTH];
-          entry_mask_q[e] <= mask_now[(e+1)%FM_Q_DEPTH];
-        end else begin
-          entry_mask_q[e] <= mask_now[e];
-        end
-      end else begin
-        entry_addr_q[e] <= new_addr[e];
-        entry_mask_q[e] <= '0;
-      end
+      occupancy_q <= staying + appended;
+      head_q      <= head_q + index_t'(pop);
     end
   end
 
@@ -163,11 +144,11 @@ module acf_fm_bank
     end
   end
 
-  // The read data only lasts until the next read, so a blocked write keeps the merged word.
+  // The read data lasts only until the next read, so a blocked write keeps the merged word
   always_ff @(posedge clk) begin
     if (pop) begin
-      inflight_addr_q <= entry_addr_q[0];
-      inflight_mask_q <= mask_now[0];
+      inflight_addr_q <= entry_addr_q[head_q];
+      inflight_mask_q <= entry_mask_q[head_q];
     end else if (inflight_valid_q && !rmw_write && !inflight_held_q) begin
       inflight_mask_q <= rmw_data;
     end
@@ -194,7 +175,7 @@ module acf_fm_bank
   always_comb begin
     bank_ram_en   = bank_out_read || rmw_write || pop;
     bank_ram_we   = rmw_write;
-    bank_ram_addr = entry_addr_q[0];
+    bank_ram_addr = entry_addr_q[head_q];
     if (bank_out_read) bank_ram_addr = bank_out_addr;
     else if (rmw_write) bank_ram_addr = inflight_addr_q;
   end
@@ -211,13 +192,14 @@ module acf_fm_bank
       .ram_rdata(bank_ram_rdata)
   );
 
-  // Forward the in-flight and queued masks to the output read
+  // Forward the in-flight mask and every queued mask of the word read.
+  // A held in-flight mask already holds the RAM word, so the tag is masked for it.
   always_comb begin
     inflight_match = inflight_valid_q && inflight_addr_q == bank_out_addr;
     queued_mask = '0;
     for (int e = 0; e < FM_Q_DEPTH; e++) begin
-      if (count_t'(e) < occupancy_q && entry_addr_q[e] == bank_out_addr) begin
-        queued_mask = queued_mask | mask_now[e];
+      if (entry_valid[e] && entry_addr_q[e] == bank_out_addr) begin
+        queued_mask = queued_mask ^ entry_mask_q[e];
       end
     end
     bank_out_forward = queued_mask ^ (inflight_match ? inflight_mask_q : '0);
@@ -226,9 +208,9 @@ module acf_fm_bank
 
   // Show the queue to acceptance
   always_comb begin
-    bank_view.occ  = occupancy_q;
-    bank_view.pop  = pop;
-    bank_view.addr = entry_addr_q;
+    bank_state.occ       = occupancy_q;
+    bank_state.pop       = pop;
+    bank_state.tail_addr = entry_addr_q[tail];
   end
 
   assign bank_inflight = inflight_valid_q;

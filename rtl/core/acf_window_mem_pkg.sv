@@ -8,7 +8,6 @@ package acf_window_mem_pkg;
   // Each window memory module uses only some of the constants
   /* verilator lint_off UNUSEDPARAM */
 
-  localparam int unsigned PUSH_RECORDS = LANES * MAX_FLIPS;
   localparam int unsigned DL_ENTRY_IDX_W = DL_PTR_W - 1;
   localparam int unsigned DL_BANKS = 2;
   localparam int unsigned BLOCK_PTR_STEP = WORDS_PER_FRAME;

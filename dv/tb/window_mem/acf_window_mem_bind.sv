@@ -1,0 +1,23 @@
+// Window memory checker binding
+
+bind acf_window_mem acf_window_mem_chk u_acf_window_mem_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .sched_core_flush         (sched_core_flush),
+    .sched_window_close       (sched_window_close),
+    .sched_window_clear       (sched_window_clear),
+    .upd_window_fm_port       (upd_window_fm_port),
+    .window_upd_fm_state      (window_upd_fm_state),
+    .window_deframer_word     (window_deframer_word),
+    .window_deframer_next_word(window_deframer_next_word),
+    .read_q                   (read_q),
+    .map_inflight             (map_inflight),
+    .map_ram_en               (map_ram_en),
+    .map_ram_we               (map_ram_we),
+    .map_ram_addr             (map_ram_addr),
+    .map_tag_q1               (map_tag_q1),
+    .map_forward_q1           (map_forward_q1),
+    .map_ram_word             (map_ram_word),
+    .delay_buffer_valid       (delay_buffer_valid),
+    .delay_buffer_load        (delay_buffer_load)
+);
