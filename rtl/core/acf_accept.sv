@@ -1,258 +1,164 @@
-// Lane acceptance
+// Acceptance cycle
 
 module acf_accept
   import acf_pkg::*;
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input  logic                                                accept_valid,
-    input  dec_result_t    [      LANES-1:0]                    lane_out_result,
-    input  logic           [ISSUE_IDX_W-1:0]                    accept_issue,
-    input  flip_kind_e                                          accept_column_kind,
-    input  logic           [  SET_SEL_W-1:0]                    accept_decoded,
-    input  logic           [  SET_SEL_W-1:0]                    accept_backward,
-    input  logic           [ WINDOW_POS-1:0]                    syn_queue_held,
-    input  logic           [ SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
-    input  fm_queue_view_t [   FM_BANKS-1:0]                    window_upd_fm_queue,
-    output logic           [      LANES-1:0]                    accept_lane,
-    output logic           [      LANES-1:0]                    accept_deferred,
-    output syn_push_t      [       REQS-1:0]                    accept_syn_push,
-    output fm_push_t       [      LANES-1:0][    MAX_FLIPS-1:0] upd_window_fm_push
+    input  logic                                                     rank_accept_valid_q2,
+    input  logic            [ FM_CHUNK_W-1:0]                        accept_chunk,
+    input  flip_rank_t      [       REQS-1:0]                        rank_accept_flip_q2,
+    input  syn_group_t      [ SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]       rank_accept_syn_q2,
+    input  syn_t            [  SET_BANKS-1:0][SYN_NEW_MAX-1:0]       rank_accept_value_q2,
+    input  fm_group_t       [   FM_BANKS-1:0][ FM_NEW_MAX-1:0]       rank_accept_fm_q2,
+    input  syn_t            [      LANES-1:0]                        cross_forward,
+    input  logic            [ SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0]     syn_queue_occ,
+    input  fm_queue_state_t [   FM_BANKS-1:0]                        window_upd_fm_state,
+    output logic            [       REQS-1:0]                        accept_flip,
+    output logic            [      LANES-1:0]                        accept_deferred,
+    output own_write_t      [      LANES-1:0]                        accept_own,
+    output syn_port_t       [ SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]       accept_syn_port,
+    output fm_port_t        [   FM_BANKS-1:0][ FM_NEW_MAX-1:0]       upd_window_fm_port
 );
 
-  localparam int unsigned SYN_QUEUE_W = SET_BANK_IDX_W + 1;
-  localparam int unsigned FM_KEY_W = FM_Q_SEL_W;
-  localparam int unsigned ROW_PAIR_W = WORD_IDX_W;
-  localparam int unsigned BIT_IN_PAIR_W = CW_POS_W;
-  localparam logic [BIT_IN_PAIR_W-1:0] ROW_OFFSET = BIT_IN_PAIR_W'(ROW_W);
-
-  logic [LANES-1:0] lane_found;
-  logic [REQS-1:0][CW_POS_W-1:0] flip_pos;
-  logic [REQS-1:0] flip_backward;
-  logic [REQS-1:0] flip_applied;
-
-  logic [REQS-1:0][SYN_QUEUE_W-1:0] syn_queue;
-  logic [REQS-1:0][SET_BANK_WORD_W-1:0] syn_word;
-  logic [REQS-1:0] syn_fresh;
-  logic [REQS-1:0][REQ_COUNT_W-1:0] syn_free;
+  logic valid;
+  logic [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_fits;
+  logic [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_merge;
+  logic [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_fits;
   logic [REQS-1:0] syn_ok;
-  logic [REQS-1:0][SYN_RANK_W-1:0] syn_rank;
-
-  logic [REQS-1:0][FM_ROW_W-1:0] fm_row;
-  logic [REQS-1:0][FM_COL_W-1:0] fm_col_index;
-  logic [REQS-1:0][FM_ADDR_W-1:0] fm_address;
-  logic [REQS-1:0][FM_SEG_BIT_W-1:0] fm_bit;
-  logic [REQS-1:0][FM_KEY_W-1:0] fm_queue;
-  logic [REQS-1:0] fm_valid;
-  logic [REQS-1:0] fm_fresh;
-  logic [REQS-1:0][FM_Q_IDX_W-1:0] fm_held_entry;
-  logic [REQS-1:0][REQ_COUNT_W-1:0] fm_free;
   logic [REQS-1:0] fm_ok;
-  logic [REQS-1:0][FM_Q_IDX_W-1:0] fm_rank;
+  logic [LANE_PAIRS-1:0][FM_COLS-1:0] word_any;
+  logic [LANE_PAIRS-1:0][FM_COLS-1:0][FM_SEG_W-1:0] word_mask;
+  logic [1:0][FM_CHUNK_W-1:0] chunk;
 
-  logic [FM_ADDR_W-1:0] forward_address;
-  logic [FM_ADDR_W-1:0] backward_base;
-  logic [1:0][FM_COL_W-1:0] backward_segment;
-  logic [FM_BANKS-1:0] forward_held;
-  logic [FM_BANKS-1:0][FM_Q_IDX_W-1:0] forward_entry;
-  logic [FM_BANKS-1:0][FM_BLOCK_GROUPS-1:0] backward_held;
-  logic [FM_BANKS-1:0][FM_BLOCK_GROUPS-1:0][FM_Q_IDX_W-1:0] backward_entry;
-  logic [CW_PER_SET-1:0] column_held;
-  logic [CW_PER_SET-1:0][FM_Q_IDX_W-1:0] column_entry;
+  assign valid = rank_accept_valid_q2;
 
-  // Classify every flip by the state of its block
+  // Compare each rank with the room of its syndrome queue
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_found[lane] = accept_valid && !lane_out_result[lane].fail
-          && lane_out_result[lane].count != '0;
-      for (int flip = 0; flip < MAX_FLIPS; flip++) begin
-        int req;
-        req = lane * MAX_FLIPS + flip;
-        flip_pos[req] = lane_out_result[lane].pos[flip];
-        flip_backward[req] = flip_pos[req] < CW_POS_W'(ROW_W);
-        flip_applied[req] = lane_found[lane] && flip < int'(lane_out_result[lane].count)
-            && (!flip_backward[req] || accept_column_kind == FLIP_APPLY);
+    for (int queue = 0; queue < SYN_QUEUES; queue++) begin
+      for (int rank = 0; rank < SYN_NEW_MAX; rank++) begin
+        syn_fits[queue][rank] = syn_queue_occ[queue] < SYN_Q_COUNT_W'(SYN_Q_DEPTH - rank);
       end
     end
   end
 
-  // Form the crossing syndrome requests
+  // Merge into the flip-map tail or compare with the room left
   always_comb begin
-    for (int req = 0; req < REQS; req++) begin
-      logic [CW_IDX_W-1:0] codeword;
-      codeword = CW_IDX_W'(flip_backward[req] ? flip_pos[req] : flip_pos[req] - CW_POS_W'(ROW_W));
-      syn_queue[req] = {!flip_backward[req], codeword[SET_BANK_IDX_W-1:0]};
-      syn_word[req] = codeword[CW_IDX_W-1:SET_BANK_IDX_W];
-      syn_fresh[req] = !syn_queue_held[flip_pos[req]];
-      syn_free[req] = REQ_COUNT_W'(SYN_Q_DEPTH) - syn_queue_occ[syn_queue[req]];
+    for (int bank = 0; bank < FM_BANKS; bank++) begin
+      fm_queue_state_t state;
+      logic tail;
+      logic merged;
+      state  = window_upd_fm_state[bank];
+      tail   = state.occ > FM_Q_COUNT_W'(state.pop);
+      merged = 1'b0;
+      for (int rank = 0; rank < FM_NEW_MAX; rank++) begin
+        fm_merge[bank][rank] = rank_accept_fm_q2[bank][rank].valid && tail
+            && rank_accept_fm_q2[bank][rank].addr == state.tail_addr;
+        fm_fits[bank][rank] = fm_merge[bank][rank]
+            || state.occ < FM_Q_COUNT_W'(FM_Q_DEPTH - rank + int'(merged));
+        merged = merged | fm_merge[bank][rank];
+      end
     end
   end
 
-  // Locate the flip-map word of every flip
+  // Accept a flip when both of its groups fit
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      syn_ok[index] = rank_accept_flip_q2[index].syn_rank != RANK_OVER
+          && syn_fits[rank_accept_flip_q2[index].syn_queue][rank_accept_flip_q2[index].syn_rank[0]];
+      fm_ok[index] = rank_accept_flip_q2[index].fm_rank != RANK_OVER
+          && fm_fits[rank_accept_flip_q2[index].fm_queue][rank_accept_flip_q2[index].fm_rank[0]];
+      accept_flip[index] = valid && rank_accept_flip_q2[index].applied && syn_ok[index]
+          && fm_ok[index];
+    end
+  end
+
+  // Write back the accepted and primer flips into the own syndrome
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [CW_IDX_W-1:0] row_index;
-      row_index = {accept_issue, LANE_IDX_W'(lane)};
-      for (int flip = 0; flip < MAX_FLIPS; flip++) begin
-        int req;
-        logic [ROW_PAIR_W-1:0] row_pair;
-        logic [BIT_IN_PAIR_W-1:0] bit_in_pair;
-        logic [SET_SEL_W-1:0] block_slot;
-        req = lane * MAX_FLIPS + flip;
-        if (flip_backward[req]) begin
-          row_pair    = flip_pos[req][CW_IDX_W-1:1];
-          bit_in_pair = (flip_pos[req][0] ? ROW_OFFSET : '0) + BIT_IN_PAIR_W'(row_index);
-          block_slot  = accept_backward;
+      accept_own[lane] = '0;
+      accept_deferred[lane] = 1'b0;
+      for (int slot = 0; slot < MAX_FLIPS; slot++) begin
+        int unsigned index;
+        index = lane * MAX_FLIPS + slot;
+        if (valid && (rank_accept_flip_q2[index].primer || accept_flip[index])) begin
+          accept_own[lane].valid = 1'b1;
+          accept_own[lane].delta = accept_own[lane].delta ^ rank_accept_flip_q2[index].own_term;
+        end
+        if (valid && rank_accept_flip_q2[index].applied && !accept_flip[index]) begin
+          accept_deferred[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hand the accepted syndrome groups to their queues
+  always_comb begin
+    for (int queue = 0; queue < SYN_QUEUES; queue++) begin
+      for (int rank = 0; rank < SYN_NEW_MAX; rank++) begin
+        syn_group_t group;
+        group = rank_accept_syn_q2[queue][rank];
+        accept_syn_port[queue][rank].valid = valid && group.valid && accept_flip[group.lead];
+        accept_syn_port[queue][rank].word = group.word;
+        if (queue < SET_BANKS) begin
+          accept_syn_port[queue][rank].delta = rank_accept_value_q2[queue%SET_BANKS][rank];
         end else begin
-          row_pair    = row_index[CW_IDX_W-1:1];
-          bit_in_pair = (row_index[0] ? ROW_OFFSET : '0) + flip_pos[req] - ROW_OFFSET;
-          block_slot  = accept_decoded;
-        end
-        fm_row[req] = row_pair[FM_ROW_W-1:0];
-        fm_col_index[req] = fm_col(bit_in_pair[BIT_IN_PAIR_W-1:FM_SEG_BIT_W], PAIR_COL[row_pair]);
-        fm_address[req] = fm_addr(block_slot, row_pair[ROW_PAIR_W-1:FM_ROW_W]);
-        fm_bit[req] = bit_in_pair[FM_SEG_BIT_W-1:0];
-        fm_queue[req] = fm_queue_index(fm_row[req], fm_col_index[req]);
-      end
-    end
-  end
-
-  // Match held flip-map entries against the two block slots of this cycle
-  assign forward_address = fm_addr(accept_decoded, accept_issue[ISSUE_IDX_W-1:1]);
-  assign backward_base   = fm_addr(accept_backward, '0);
-
-  always_comb begin
-    forward_held   = '0;
-    forward_entry  = '0;
-    backward_held  = '0;
-    backward_entry = '0;
-    for (int queue = 0; queue < FM_BANKS; queue++) begin
-      for (int entry = 0; entry < FM_Q_DEPTH; entry++) begin
-        logic held;
-        logic [FM_ADDR_W-1:0] offset;
-        held = FM_Q_COUNT_W'(entry) < window_upd_fm_queue[queue].occ
-            && !(window_upd_fm_queue[queue].pop && entry == 0);
-        offset = window_upd_fm_queue[queue].addr[entry] - backward_base;
-        if (held && window_upd_fm_queue[queue].addr[entry] == forward_address) begin
-          forward_held[queue]  = 1'b1;
-          forward_entry[queue] = FM_Q_IDX_W'(entry);
-        end
-        if (held && offset < FM_ADDR_W'(FM_BLOCK_GROUPS)) begin
-          backward_held[queue][offset[FM_GROUP_W-1:0]]  = 1'b1;
-          backward_entry[queue][offset[FM_GROUP_W-1:0]] = FM_Q_IDX_W'(entry);
+          accept_syn_port[queue][rank].delta = cross_forward[flip_lane(int'(group.lead))];
         end
       end
     end
   end
 
-  // Segment of a column flip is shared by all lanes of an issue cycle
+  // Build the forward words from the flips that passed their syndrome groups
   always_comb begin
-    for (int odd = 0; odd < 2; odd++) begin
-      backward_segment[odd] = FM_COL_W'((BIT_IN_PAIR_W'(odd * ROW_W)
-          + BIT_IN_PAIR_W'({accept_issue, LANE_IDX_W'(0)})) >> FM_SEG_BIT_W);
-    end
-  end
-
-  // Spread the backward matches over column positions to avoid a bank mux per lane
-  always_comb begin
-    column_held  = '0;
-    column_entry = '0;
-    for (int pos = 0; pos < CW_PER_SET; pos++) begin
-      for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
-        if (backward_segment[pos%2] == FM_COL_W'(segment)) begin
-          column_held[pos] = backward_held[
-              fm_queue_index(FM_ROW_W'((pos/2)%FM_ROWS),
-                             fm_col(FM_COL_W'(segment), PAIR_COL[pos/2]))][pos/(2*FM_ROWS)];
-          column_entry[pos] = backward_entry[
-              fm_queue_index(FM_ROW_W'((pos/2)%FM_ROWS),
-                             fm_col(FM_COL_W'(segment), PAIR_COL[pos/2]))][pos/(2*FM_ROWS)];
+    for (int pair = 0; pair < LANE_PAIRS; pair++) begin
+      for (int col = 0; col < FM_COLS; col++) begin
+        word_any[pair][col]  = 1'b0;
+        word_mask[pair][col] = '0;
+        for (int slot = 0; slot < 2 * MAX_FLIPS; slot++) begin
+          int unsigned index;
+          logic passed;
+          index = 2 * pair * MAX_FLIPS + slot;
+          passed = valid && rank_accept_flip_q2[index].applied && rank_accept_flip_q2[index].forward
+              && syn_ok[index] && rank_accept_flip_q2[index].fm_col == FM_COL_W'(col);
+          word_any[pair][col] = word_any[pair][col] | passed;
+          for (int position = 0; position < FM_SEG_W; position++) begin
+            if (passed && rank_accept_flip_q2[index].fm_bit == FM_SEG_BIT_W'(position)) begin
+              word_mask[pair][col][position] = 1'b1;
+            end
+          end
         end
       end
     end
   end
 
-  // Merge two flips of one lane into the same flip-map word
+  // Place a backward group's lanes at the columns of this issue cycle
+  assign chunk[0] = accept_chunk;
+  assign chunk[1] = accept_chunk + FM_CHUNK_W'(FM_CHUNKS / 2);
+
+  // Hand the accepted flip-map groups to their banks
   always_comb begin
-    for (int req = 0; req < REQS; req++) begin
-      fm_valid[req] = flip_applied[req];
-      for (int other = (req / MAX_FLIPS) * MAX_FLIPS; other < req; other++) begin
-        if (flip_applied[other] && fm_queue[other] == fm_queue[req]
-            && fm_address[other] == fm_address[req]) begin
-          fm_valid[req] = 1'b0;
+    for (int bank = 0; bank < FM_BANKS; bank++) begin
+      for (int rank = 0; rank < FM_NEW_MAX; rank++) begin
+        fm_group_t group;
+        int unsigned pair;
+        int unsigned col;
+        group = rank_accept_fm_q2[bank][rank];
+        pair  = (bank / FM_COLS) % LANE_PAIRS;
+        col   = bank % FM_COLS;
+        upd_window_fm_port[bank][rank].merge = fm_merge[bank][rank];
+        upd_window_fm_port[bank][rank].addr  = group.addr;
+        if (group.forward) begin
+          upd_window_fm_port[bank][rank].valid = valid && group.valid && fm_fits[bank][rank]
+              && word_any[pair][col];
+          upd_window_fm_port[bank][rank].mask = word_mask[pair][col];
+        end else begin
+          upd_window_fm_port[bank][rank].valid = valid && group.valid && accept_flip[group.lead];
+          for (int position = 0; position < FM_SEG_W; position++) begin
+            upd_window_fm_port[bank][rank].mask[position] = group.lanes[position%LANES]
+                && chunk[group.odd_row] == FM_CHUNK_W'(position / LANES);
+          end
         end
-      end
-      if (flip_backward[req]) begin
-        fm_fresh[req] = !column_held[flip_pos[req][CW_IDX_W-1:0]];
-        fm_held_entry[req] = column_entry[flip_pos[req][CW_IDX_W-1:0]];
-      end else begin
-        fm_fresh[req] = !forward_held[fm_queue[req]];
-        fm_held_entry[req] = forward_entry[fm_queue[req]];
-      end
-      fm_free[req] = REQ_COUNT_W'(FM_Q_DEPTH) - window_upd_fm_queue[fm_queue[req]].occ;
-    end
-  end
-
-  // Judge the syndrome queues
-  acf_accept_count #(
-      .QUEUE_W (SYN_QUEUE_W),
-      .TARGET_W(SET_BANK_WORD_W)
-  ) u_syn_count (
-      .lane_accept   (accept_lane),
-      .request_valid (flip_applied),
-      .request_fresh (syn_fresh),
-      .request_queue (syn_queue),
-      .request_target(syn_word),
-      .request_free  (syn_free),
-      .request_ok    (syn_ok),
-      .request_rank  (syn_rank)
-  );
-
-  // Judge the flip-map queues
-  acf_accept_count #(
-      .QUEUE_W (FM_KEY_W),
-      .TARGET_W(FM_ADDR_W)
-  ) u_fm_count (
-      .lane_accept   (accept_lane),
-      .request_valid (fm_valid),
-      .request_fresh (fm_fresh),
-      .request_queue (fm_queue),
-      .request_target(fm_address),
-      .request_free  (fm_free),
-      .request_ok    (fm_ok),
-      .request_rank  (fm_rank)
-  );
-
-  // Accept a lane when every queue it adds to has room
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      accept_lane[lane] = accept_valid;
-      for (int flip = 0; flip < MAX_FLIPS; flip++) begin
-        if (!syn_ok[lane*MAX_FLIPS+flip] || !fm_ok[lane*MAX_FLIPS+flip]) accept_lane[lane] = 1'b0;
-      end
-      accept_deferred[lane] = lane_found[lane] && !accept_lane[lane];
-    end
-  end
-
-  // Hand the accepted requests to the queues
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int flip = 0; flip < MAX_FLIPS; flip++) begin
-        int req;
-        req = lane * MAX_FLIPS + flip;
-        accept_syn_push[req].valid = flip_applied[req] && accept_lane[lane];
-        accept_syn_push[req].forward = syn_queue[req][SYN_QUEUE_W-1];
-        accept_syn_push[req].bank = syn_queue[req][SET_BANK_IDX_W-1:0];
-        accept_syn_push[req].word = syn_word[req];
-        accept_syn_push[req].fresh = syn_fresh[req];
-        accept_syn_push[req].rank = syn_rank[req];
-
-        upd_window_fm_push[lane][flip].valid = flip_applied[req] && accept_lane[lane];
-        upd_window_fm_push[lane][flip].row = fm_row[req];
-        upd_window_fm_push[lane][flip].col = fm_col_index[req];
-        upd_window_fm_push[lane][flip].addr = fm_address[req];
-        upd_window_fm_push[lane][flip].bit_index = fm_bit[req];
-        upd_window_fm_push[lane][flip].merge = !fm_fresh[req];
-        upd_window_fm_push[lane][flip].entry = fm_fresh[req] ? fm_rank[req] : fm_held_entry[req];
       end
     end
   end

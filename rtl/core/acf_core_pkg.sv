@@ -13,7 +13,7 @@ package acf_core_pkg;
   localparam int unsigned EPOCH_LEAD = 7;
   localparam int unsigned START_TO_EPOCH = WORDS_PER_FRAME - 1 - EPOCH_LEAD;
   localparam int unsigned REQ_STAGES = 2;
-  localparam int unsigned ACCEPT_DELAY = LANE_LAT + 1;
+  localparam int unsigned ACCEPT_DELAY = 1 + LANE_LAT + REQ_STAGES;
   localparam int unsigned DEC_SLOT_W = 3;
   localparam int unsigned DEC_SLOT_PHASE_W = 6;
   localparam int unsigned ISSUE_IDX_W = 6;

@@ -15,14 +15,19 @@ module acf_upd_path
     input  slot_state_t                                    sched_upd_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  set_event_t                                     sched_upd_retire,
-    input  fm_queue_view_t [  FM_BANKS-1:0]                window_upd_fm_queue,
-    output fm_push_t       [     LANES-1:0][MAX_FLIPS-1:0] upd_window_fm_push,
+    input  fm_queue_state_t [  FM_BANKS-1:0]                window_upd_fm_state,
+    output fm_port_t        [  FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
     output scan_result_t                                   upd_window_scan,
     output logic           [DEFERRED_W-1:0]                core_ctl_deferred
 );
 
   localparam int unsigned PIPE_LAST = ACCEPT_DELAY;
+  localparam int unsigned LANE_OUT = 1 + LANE_LAT;
   localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
+
+  if (REQ_STAGES != 2) begin : g_stage_check
+    $error("acf_upd_path has two request stages but REQ_STAGES is %0d", REQ_STAGES);
+  end
 
   flip_kind_e column_kind_q;
   logic [SET_SEL_W-1:0] decoded_q;
@@ -48,8 +53,8 @@ module acf_upd_path
 
   logic [PIPE_LAST:2] pipe_valid_q;
   logic [ISSUE_IDX_W-1:0] pipe_issue_q[PIPE_LAST:2];
-  syn_t [LANES-1:0] cross_backward_q8;
-  syn_t [LANES-1:0] cross_forward_q8;
+  syn_t [LANES-1:0] cross_group_backward;
+  syn_t [LANES-1:0] cross_accept_forward;
 
   logic [LANES-1:0] lane_out_valid;
   dec_result_t [LANES-1:0] lane_out_result;
@@ -59,16 +64,30 @@ module acf_upd_path
   syn_t [LANES-1:0] lane_out_syn;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic lane_group_valid;
+  logic group_rank_valid_q1;
+  logic group_rank_parity_q1;
+  logic group_rank_forward_first_q1;
+  logic [FM_ADDR_W-1:0] group_rank_forward_addr_q1;
+  logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1;
+  flip_group_t [REQS-1:0] group_rank_flip_q1;
+  logic rank_accept_valid_q2;
+  flip_rank_t [REQS-1:0] rank_accept_flip_q2;
+  syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_syn_q2;
+  syn_t [SET_BANKS-1:0][SYN_NEW_MAX-1:0] rank_accept_value_q2;
+  fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] rank_accept_fm_q2;
+
   logic accept_valid;
   logic [ISSUE_IDX_W-1:0] accept_issue;
-  logic [WINDOW_POS-1:0] syn_queue_held;
   logic [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ;
-  logic [LANES-1:0] accept_lane;
+  // Per-flip result for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [REQS-1:0] accept_flip;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0] accept_deferred;
-  syn_push_t [REQS-1:0] accept_syn_push;
+  own_write_t [LANES-1:0] accept_own;
+  syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port;
 
-  logic [LANES-1:0] own_valid;
-  syn_t [LANES-1:0] own_delta;
   bank_write_t [SET_BANKS-1:0] own_bank_write;
   bank_write_t [1:0][SET_BANKS-1:0] queue_commit;
   bank_write_t [SET_BANKS-1:0] gen_bank_write;
@@ -167,85 +186,101 @@ module acf_upd_path
     end
   end
 
-  // Look up the crossing terms a cycle ahead of acceptance
+  // Look up the crossing terms a cycle ahead of their use
   always_ff @(posedge clk) begin
+    if (pipe_valid_q[LANE_OUT-1]) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        cross_group_backward[lane] <= POS_SYN[CW_POS_W'(ROW_W)
+            + CW_POS_W'({pipe_issue_q[LANE_OUT-1], LANE_IDX_W'(lane)})];
+      end
+    end
     if (pipe_valid_q[PIPE_LAST-1]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        cross_forward_q8[lane] <= POS_SYN[{pipe_issue_q[PIPE_LAST-1], LANE_IDX_W'(lane)}];
-        cross_backward_q8[lane] <= POS_SYN[CW_POS_W'(ROW_W)
-            + CW_POS_W'({pipe_issue_q[PIPE_LAST-1], LANE_IDX_W'(lane)})];
+        cross_accept_forward[lane] <= POS_SYN[{pipe_issue_q[PIPE_LAST-1], LANE_IDX_W'(lane)}];
       end
     end
   end
 
-  assign accept_valid = pipe_valid_q[PIPE_LAST] && (&lane_out_valid) && !sched_core_flush;
-  assign accept_issue = pipe_issue_q[PIPE_LAST];
+  // Form groups from the lane results
+  assign lane_group_valid = pipe_valid_q[LANE_OUT] && (&lane_out_valid) && !sched_core_flush;
 
-  // Acceptance
-  acf_accept u_accept (
-      .accept_valid       (accept_valid),
-      .lane_out_result    (lane_out_result),
-      .accept_issue       (accept_issue),
-      .accept_column_kind (column_kind_q),
-      .accept_decoded     (decoded_q),
-      .accept_backward    (backward_q),
-      .syn_queue_held     (syn_queue_held),
-      .syn_queue_occ      (syn_queue_occ),
-      .window_upd_fm_queue(window_upd_fm_queue),
-      .accept_lane        (accept_lane),
-      .accept_deferred    (accept_deferred),
-      .accept_syn_push    (accept_syn_push),
-      .upd_window_fm_push (upd_window_fm_push)
+  acf_accept_group u_accept_group (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sched_core_flush           (sched_core_flush),
+      .lane_group_valid           (lane_group_valid),
+      .lane_out_result            (lane_out_result),
+      .lane_group_issue           (pipe_issue_q[LANE_OUT]),
+      .slot_column_kind           (column_kind_q),
+      .slot_decoded               (decoded_q),
+      .slot_backward              (backward_q),
+      .cross_backward             (cross_group_backward),
+      .group_rank_valid_q1        (group_rank_valid_q1),
+      .group_rank_parity_q1       (group_rank_parity_q1),
+      .group_rank_forward_first_q1(group_rank_forward_first_q1),
+      .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
+      .group_rank_order_q1        (group_rank_order_q1),
+      .group_rank_flip_q1         (group_rank_flip_q1)
   );
 
-  // Own write-back of applied and primer flips
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      own_valid[lane] = accept_lane[lane] && !lane_out_result[lane].fail
-          && lane_out_result[lane].count != '0;
-      own_delta[lane] = '0;
-      for (int flip = 0; flip < MAX_FLIPS; flip++) begin
-        if (flip < int'(lane_out_result[lane].count)
-            && (lane_out_result[lane].pos[flip] >= CW_POS_W'(ROW_W)
-                || column_kind_q != FLIP_DROP)) begin
-          own_delta[lane] = own_delta[lane] ^ flip_syndrome(lane_out_result[lane].pos[flip]);
-        end
-      end
-    end
-  end
+  // Rank the groups and route them to queue ports
+  acf_accept_rank u_accept_rank (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sched_core_flush           (sched_core_flush),
+      .group_rank_valid_q1        (group_rank_valid_q1),
+      .group_rank_parity_q1       (group_rank_parity_q1),
+      .group_rank_forward_first_q1(group_rank_forward_first_q1),
+      .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
+      .group_rank_order_q1        (group_rank_order_q1),
+      .group_rank_flip_q1         (group_rank_flip_q1),
+      .rank_accept_valid_q2       (rank_accept_valid_q2),
+      .rank_accept_flip_q2        (rank_accept_flip_q2),
+      .rank_accept_syn_q2         (rank_accept_syn_q2),
+      .rank_accept_value_q2       (rank_accept_value_q2),
+      .rank_accept_fm_q2          (rank_accept_fm_q2)
+  );
+
+  assign accept_valid = rank_accept_valid_q2 && !sched_core_flush;
+  assign accept_issue = pipe_issue_q[PIPE_LAST];
+
+  // Compare ranks with the queue room and select
+  acf_accept u_accept (
+      .rank_accept_valid_q2(accept_valid),
+      .accept_chunk        (accept_issue[FM_CHUNK_W-1:0]),
+      .rank_accept_flip_q2 (rank_accept_flip_q2),
+      .rank_accept_syn_q2  (rank_accept_syn_q2),
+      .rank_accept_value_q2(rank_accept_value_q2),
+      .rank_accept_fm_q2   (rank_accept_fm_q2),
+      .cross_forward       (cross_accept_forward),
+      .syn_queue_occ       (syn_queue_occ),
+      .window_upd_fm_state (window_upd_fm_state),
+      .accept_flip         (accept_flip),
+      .accept_deferred     (accept_deferred),
+      .accept_own          (accept_own),
+      .accept_syn_port     (accept_syn_port),
+      .upd_window_fm_port  (upd_window_fm_port)
+  );
 
   always_comb begin
     for (int bank = 0; bank < SET_BANKS; bank++) begin
-      own_bank_write[bank].valid = own_valid[bank%LANES]
+      own_bank_write[bank].valid = accept_own[bank%LANES].valid
           && QUARTER_W'(bank / LANES) == accept_issue[QUARTER_W-1:0];
       own_bank_write[bank].word = accept_issue[ISSUE_IDX_W-1:QUARTER_W];
-      own_bank_write[bank].delta = own_delta[bank%LANES];
+      own_bank_write[bank].delta = accept_own[bank%LANES].delta;
     end
   end
 
   // Backward and forward syndrome queues
-  for (genvar direction = 0; direction < 2; direction++) begin : g_direction
-    for (genvar bank = 0; bank < SET_BANKS; bank++) begin : g_queue
-      logic [SET_BANK_WORDS-1:0] queue_held;
-
-      acf_syn_queue #(
-          .FORWARD(1'(direction)),
-          .BANK   (SET_BANK_IDX_W'(bank))
-      ) u_syn_queue (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .sched_core_flush(sched_core_flush),
-          .accept_syn_push (accept_syn_push),
-          .lane_cross_term (direction == 1 ? cross_forward_q8 : cross_backward_q8),
-          .queue_occ       (syn_queue_occ[direction*SET_BANKS+bank]),
-          .queue_held      (queue_held),
-          .queue_commit    (queue_commit[direction][bank])
-      );
-
-      for (genvar word = 0; word < SET_BANK_WORDS; word++) begin : g_held
-        assign syn_queue_held[direction*CW_PER_SET+word*SET_BANKS+bank] = queue_held[word];
-      end
-    end
+  for (genvar queue = 0; queue < SYN_QUEUES; queue++) begin : g_queue
+    acf_syn_queue u_syn_queue (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .sched_core_flush (sched_core_flush),
+        .accept_queue_port(accept_syn_port[queue]),
+        .queue_occ        (syn_queue_occ[queue]),
+        .queue_commit     (queue_commit[queue/SET_BANKS][queue%SET_BANKS])
+    );
   end
 
   // Generator buffers

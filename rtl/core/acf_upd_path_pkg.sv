@@ -8,14 +8,18 @@ package acf_upd_path_pkg;
   // Each update path module uses only some of the definitions
   /* verilator lint_off UNUSEDPARAM */
 
-  // Requests and queues
+  // Flips, groups and queues
   localparam int unsigned REQS = LANES * MAX_FLIPS;
+  localparam int unsigned FLIP_IDX_W = 6;
   localparam int unsigned LANE_IDX_W = 4;
+  localparam int unsigned LANE_PAIRS = LANES / 2;
+  localparam int unsigned LANE_PAIR_W = LANE_IDX_W - 1;
   localparam int unsigned SYN_QUEUES = 2 * SET_BANKS;
-  localparam int unsigned SYN_RANK_W = 2;
-  localparam int unsigned REQ_COUNT_W = 3;
-  localparam int unsigned FM_BLOCK_GROUPS = WORDS_PER_FRAME / FM_ROWS;
-  localparam int unsigned FM_GROUP_W = 5;
+  localparam int unsigned SYN_QUEUE_W = SET_BANK_IDX_W + 1;
+  localparam int unsigned RANK_W = 2;
+  localparam logic [RANK_W-1:0] RANK_OVER = 2'd2;
+  localparam int unsigned FM_CHUNKS = FM_SEG_W / LANES;
+  localparam int unsigned FM_CHUNK_W = 4;
   localparam int unsigned FM_Q_SEL_W = FM_BANK_IDX_W;
   localparam int unsigned WINDOW_POS = 2 * CW_PER_SET;
   localparam int unsigned GEN_COUNT_W = 2;
@@ -32,15 +36,61 @@ package acf_upd_path_pkg;
   typedef gf_elem_t [POS_LO_SIZE-1:0] pos_lo_table_t;
   typedef syn_t [CW_LEN-1:0] pos_syn_table_t;
 
-  // Accepted crossing update for one syndrome queue
+  // Flip after the first request stage
+  typedef struct packed {
+    logic                       applied;
+    logic                       primer;
+    logic                       backward;
+    logic                       leader;
+    logic [FLIP_IDX_W-1:0]      lead;
+    logic [SYN_QUEUE_W-1:0]     syn_queue;
+    logic [SET_BANK_WORD_W-1:0] syn_word;
+    logic [FM_ROW_W-1:0]        fm_row;
+    logic [FM_COL_W-1:0]        fm_col;
+    logic [FM_ADDR_W-1:0]       fm_addr;
+    logic [FM_SEG_BIT_W-1:0]    fm_bit;
+    logic                       odd_row;
+    logic [LANES-1:0]           lanes;
+    syn_t                       value;
+    syn_t                       own_term;
+  } flip_group_t;
+
+  // Flip after the second request stage, ranks saturate at RANK_OVER
+  typedef struct packed {
+    logic                    applied;
+    logic                    primer;
+    logic                    forward;
+    logic [SYN_QUEUE_W-1:0]  syn_queue;
+    logic [RANK_W-1:0]       syn_rank;
+    logic [FM_Q_SEL_W-1:0]   fm_queue;
+    logic [RANK_W-1:0]       fm_rank;
+    logic [FM_COL_W-1:0]     fm_col;
+    logic [FM_SEG_BIT_W-1:0] fm_bit;
+    syn_t                    own_term;
+  } flip_rank_t;
+
+  // Syndrome group on a queue port, before acceptance
   typedef struct packed {
     logic                       valid;
-    logic                       forward;
-    logic [SET_BANK_IDX_W-1:0]  bank;
+    logic [FLIP_IDX_W-1:0]      lead;
     logic [SET_BANK_WORD_W-1:0] word;
-    logic                       fresh;
-    logic [SYN_RANK_W-1:0]      rank;
-  } syn_push_t;
+  } syn_group_t;
+
+  // Flip-map group on a queue port, before acceptance
+  typedef struct packed {
+    logic                  valid;
+    logic                  forward;
+    logic [FLIP_IDX_W-1:0] lead;
+    logic [FM_ADDR_W-1:0]  addr;
+    logic                  odd_row;
+    logic [LANES-1:0]      lanes;
+  } fm_group_t;
+
+  // Own write-back of one lane
+  typedef struct packed {
+    logic valid;
+    syn_t delta;
+  } own_write_t;
 
   // Word written into one set memory bank
   typedef struct packed {
@@ -141,6 +191,11 @@ package acf_upd_path_pkg;
   function automatic logic [FM_Q_SEL_W-1:0] fm_queue_index(input logic [FM_ROW_W-1:0] row,
                                                            input logic [FM_COL_W-1:0] col);
     return FM_Q_SEL_W'(row) * FM_Q_SEL_W'(FM_COLS) + FM_Q_SEL_W'(col);
+  endfunction
+
+  // Lane of a flip index
+  function automatic logic [LANE_IDX_W-1:0] flip_lane(input int unsigned flip);
+    return LANE_IDX_W'(flip / MAX_FLIPS);
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */

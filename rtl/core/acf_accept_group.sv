@@ -1,0 +1,176 @@
+// Acceptance request stage one
+
+module acf_accept_group
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+  import acf_upd_path_pkg::*;
+(
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   sched_core_flush,
+    input  logic                                                   lane_group_valid,
+    input  dec_result_t [    LANES-1:0]                            lane_out_result,
+    input  logic        [ISSUE_IDX_W-1:0]                          lane_group_issue,
+    input  flip_kind_e                                             slot_column_kind,
+    input  logic        [  SET_SEL_W-1:0]                          slot_decoded,
+    input  logic        [  SET_SEL_W-1:0]                          slot_backward,
+    input  syn_t        [      LANES-1:0]                          cross_backward,
+    output logic                                                   group_rank_valid_q1,
+    output logic                                                   group_rank_parity_q1,
+    output logic                                                   group_rank_forward_first_q1,
+    output logic        [  FM_ADDR_W-1:0]                          group_rank_forward_addr_q1,
+    output logic        [      LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1,
+    output flip_group_t [       REQS-1:0]                          group_rank_flip_q1
+);
+
+  localparam logic [CW_POS_W-1:0] ROW_OFFSET = CW_POS_W'(ROW_W);
+
+  logic [REQS-1:0][CW_POS_W-1:0] flip_pos;
+  logic [REQS-1:0][REQS-1:0] same_row;
+  flip_group_t [REQS-1:0] flip_class;
+  flip_group_t [REQS-1:0] flip;
+  logic [REQS-1:0][LANES-1:0] group_lanes;
+  logic [REQS-1:0][FLIP_IDX_W-1:0] group_lead;
+  logic [REQS-1:0] group_leader;
+  syn_t [REQS-1:0] group_value;
+  logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] order;
+  logic forward_first;
+  logic [FM_ADDR_W-1:0] forward_addr;
+
+  // Classify every flip and locate its queues
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic found;
+      found = lane_group_valid && !lane_out_result[lane].fail && lane_out_result[lane].count != '0;
+      for (int slot = 0; slot < MAX_FLIPS; slot++) begin
+        int unsigned index;
+        logic exists;
+        logic [CW_POS_W-1:0] pos;
+        logic [CW_POS_W-1:0] codeword;
+        logic [WORD_IDX_W-1:0] pair;
+        logic [CW_POS_W-1:0] bit_in_pair;
+        logic [SET_SEL_W-1:0] block_slot;
+
+        index = lane * MAX_FLIPS + slot;
+        pos = lane_out_result[lane].pos[slot];
+        flip_pos[index] = pos;
+        exists = found && slot < int'(lane_out_result[lane].count);
+
+        flip_class[index] = '0;
+        flip_class[index].backward = pos < ROW_OFFSET;
+        flip_class[index].applied = exists && (!flip_class[index].backward || slot_column_kind == FLIP_APPLY);
+        flip_class[index].primer = exists && flip_class[index].backward && slot_column_kind == FLIP_OWN;
+        flip_class[index].own_term = flip_syndrome(pos);
+
+        codeword = flip_class[index].backward ? pos : pos - ROW_OFFSET;
+        flip_class[index].syn_queue = {!flip_class[index].backward, codeword[SET_BANK_IDX_W-1:0]};
+        flip_class[index].syn_word = codeword[CW_IDX_W-1:SET_BANK_IDX_W];
+
+        if (flip_class[index].backward) begin
+          pair        = pos[CW_IDX_W-1:1];
+          bit_in_pair = (pos[0] ? ROW_OFFSET : '0) + CW_POS_W'({lane_group_issue, LANE_IDX_W'(0)});
+          block_slot  = slot_backward;
+        end else begin
+          pair        = {lane_group_issue, LANE_PAIR_W'(lane / 2)};
+          bit_in_pair = ((lane % 2 == 1) ? ROW_OFFSET : '0) + codeword;
+          block_slot  = slot_decoded;
+        end
+        flip_class[index].fm_row = pair[FM_ROW_W-1:0];
+        flip_class[index].fm_col = fm_col(bit_in_pair[CW_POS_W-1:FM_SEG_BIT_W], PAIR_COL[pair]);
+        flip_class[index].fm_addr = fm_addr(block_slot, pair[WORD_IDX_W-1:FM_ROW_W]);
+        flip_class[index].fm_bit = bit_in_pair[FM_SEG_BIT_W-1:0];
+        flip_class[index].odd_row = pos[0];
+      end
+    end
+  end
+
+  // Compare backward rows across lanes
+  always_comb begin
+    same_row = '0;
+    for (int first = 0; first < REQS; first++) begin
+      for (int second = 0; second < first; second++) begin
+        if (flip_lane(first) != flip_lane(second)) begin
+          same_row[first][second] = flip_class[first].applied && flip_class[first].backward
+              && flip_class[second].applied && flip_class[second].backward
+              && flip_pos[first] == flip_pos[second];
+          same_row[second][first] = same_row[first][second];
+        end
+      end
+    end
+  end
+
+  // Form the backward groups, the lowest lane leads
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      group_lanes[index] = '0;
+      group_lanes[index][flip_lane(index)] = 1'b1;
+      group_lead[index] = FLIP_IDX_W'(index);
+      for (int other = REQS - 1; other >= 0; other--) begin
+        if (same_row[index][other]) begin
+          group_lanes[index][flip_lane(other)] = 1'b1;
+          if (flip_lane(other) < flip_lane(index)) group_lead[index] = FLIP_IDX_W'(other);
+        end
+      end
+      group_leader[index] = flip_class[index].applied && group_lead[index] == FLIP_IDX_W'(index);
+    end
+  end
+
+  // Add the crossing terms of each backward group once
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      group_value[index] = '0;
+      if (flip_class[index].backward) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (group_lanes[index][lane]) group_value[index] = group_value[index] ^ cross_backward[lane];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      flip[index]        = flip_class[index];
+      flip[index].lanes  = group_lanes[index];
+      flip[index].lead   = group_lead[index];
+      flip[index].leader = group_leader[index];
+      flip[index].value  = group_value[index];
+    end
+  end
+
+  // Order the flips of each lane by position
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int first = 0; first < MAX_FLIPS; first++) begin
+        for (int second = 0; second < MAX_FLIPS; second++) begin
+          order[lane][first][second] = flip_pos[lane*MAX_FLIPS+first]
+              < flip_pos[lane*MAX_FLIPS+second];
+        end
+      end
+    end
+  end
+
+  // Forward words share one address, and its order against backward words
+  assign forward_addr  = fm_addr(slot_decoded, lane_group_issue[ISSUE_IDX_W-1:1]);
+  assign forward_first = slot_decoded < slot_backward;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_rank_valid_q1 <= 1'b0;
+    end else if (sched_core_flush) begin
+      group_rank_valid_q1 <= 1'b0;
+    end else begin
+      group_rank_valid_q1 <= lane_group_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_group_valid) begin
+      group_rank_parity_q1        <= lane_group_issue[0];
+      group_rank_forward_first_q1 <= forward_first;
+      group_rank_forward_addr_q1  <= forward_addr;
+      group_rank_order_q1         <= order;
+      group_rank_flip_q1          <= flip;
+    end
+  end
+
+endmodule

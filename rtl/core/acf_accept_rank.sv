@@ -1,0 +1,260 @@
+// Acceptance request stage two
+
+module acf_accept_rank
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+  import acf_upd_path_pkg::*;
+(
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    sched_core_flush,
+    input  logic                                                    group_rank_valid_q1,
+    input  logic                                                    group_rank_parity_q1,
+    input  logic                                                    group_rank_forward_first_q1,
+    input  logic        [  FM_ADDR_W-1:0]                           group_rank_forward_addr_q1,
+    input  logic        [      LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1,
+    input  flip_group_t [       REQS-1:0]                           group_rank_flip_q1,
+    output logic                                                    rank_accept_valid_q2,
+    output flip_rank_t  [       REQS-1:0]                           rank_accept_flip_q2,
+    output syn_group_t  [ SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0]         rank_accept_syn_q2,
+    output syn_t        [  SET_BANKS-1:0][ SYN_NEW_MAX-1:0]         rank_accept_value_q2,
+    output fm_group_t   [   FM_BANKS-1:0][  FM_NEW_MAX-1:0]         rank_accept_fm_q2
+);
+
+  typedef logic [REQS:0] hit_t;
+
+  flip_group_t [REQS-1:0] flip;
+  logic [REQS-1:0][REQS-1:0] ahead;
+  logic parity;
+
+  logic [REQS-1:0][RANK_W-1:0] leader_syn_rank;
+  logic [REQS-1:0][RANK_W-1:0] leader_fm_rank;
+  logic [REQS-1:0][RANK_W-1:0] syn_rank;
+  logic [REQS-1:0][RANK_W-1:0] fm_rank;
+
+  logic [LANE_PAIRS-1:0][FM_COLS-1:0] word_valid;
+  logic [LANE_PAIRS-1:0][FM_COLS-1:0] word_odd_lead;
+  logic [LANE_PAIRS-1:0][FM_COLS-1:0][RANK_W-1:0] word_rank;
+
+  flip_rank_t [REQS-1:0] flip_rank;
+  syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_group;
+  syn_t [SET_BANKS-1:0][SYN_NEW_MAX-1:0] syn_value;
+  fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_group;
+
+  // Add two counts that saturate at RANK_OVER
+  function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] left,
+                                                 input logic [RANK_W-1:0] right);
+    logic over;
+    over = left[1] | right[1] | (left[0] & right[0]);
+    return {over, !over & (left[0] ^ right[0])};
+  endfunction
+
+  // Count the groups ahead with a balanced tree
+  function automatic logic [RANK_W-1:0] rank_count(input hit_t hits);
+    logic [63:0][RANK_W-1:0] level;
+    level = '0;
+    for (int index = 0; index <= REQS; index++) level[index] = {1'b0, hits[index]};
+    for (int width = 32; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        level[index] = rank_add(level[2*index], level[2*index+1]);
+      end
+    end
+    return level[0];
+  endfunction
+
+  assign flip   = group_rank_flip_q1;
+  assign parity = group_rank_parity_q1;
+
+  // Order flips by lane, then by position within a lane
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      for (int other = 0; other < REQS; other++) begin
+        if (flip_lane(other) == flip_lane(index)) begin
+          ahead[index][other] = group_rank_order_q1[flip_lane(index)]
+              [other%MAX_FLIPS][index%MAX_FLIPS];
+        end else begin
+          ahead[index][other] = flip_lane(other) < flip_lane(index);
+        end
+      end
+    end
+  end
+
+  // Rank the syndrome groups in their queues
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      hit_t hits;
+      hits = '0;
+      for (int other = 0; other < REQS; other++) begin
+        hits[other] = other != index && flip[other].leader && ahead[index][other]
+            && flip[other].syn_queue == flip[index].syn_queue;
+      end
+      leader_syn_rank[index] = rank_count(hits);
+    end
+  end
+
+  // Gather the forward words of each lane pair
+  always_comb begin
+    for (int pair = 0; pair < LANE_PAIRS; pair++) begin
+      for (int col = 0; col < FM_COLS; col++) begin
+        logic even_hit;
+        logic odd_hit;
+        even_hit = 1'b0;
+        odd_hit  = 1'b0;
+        for (int slot = 0; slot < MAX_FLIPS; slot++) begin
+          int unsigned even;
+          int unsigned odd;
+          even     = 2 * pair * MAX_FLIPS + slot;
+          odd      = even + MAX_FLIPS;
+          even_hit = even_hit | (flip[even].applied && !flip[even].backward
+              && flip[even].fm_col == FM_COL_W'(col));
+          odd_hit  = odd_hit | (flip[odd].applied && !flip[odd].backward
+              && flip[odd].fm_col == FM_COL_W'(col));
+        end
+        word_valid[pair][col]    = even_hit | odd_hit;
+        word_odd_lead[pair][col] = !even_hit;
+      end
+    end
+  end
+
+  // Rank the forward words among the backward groups of their bank
+  always_comb begin
+    for (int pair = 0; pair < LANE_PAIRS; pair++) begin
+      for (int col = 0; col < FM_COLS; col++) begin
+        hit_t hits;
+        logic [LANE_IDX_W-1:0] lead_lane;
+        lead_lane = {LANE_PAIR_W'(pair), word_odd_lead[pair][col]};
+        hits = '0;
+        for (int other = 0; other < REQS; other++) begin
+          hits[other] = flip[other].leader && flip[other].backward
+              && flip[other].fm_row == {parity, LANE_PAIR_W'(pair)}
+              && flip[other].fm_col == FM_COL_W'(col)
+              && (flip_lane(other) < lead_lane
+                  || (flip_lane(other) == lead_lane && !group_rank_forward_first_q1));
+        end
+        word_rank[pair][col] = rank_count(hits);
+      end
+    end
+  end
+
+  // Rank the backward groups in their flip-map queues
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      hit_t hits;
+      logic [LANE_PAIR_W-1:0] pair;
+      logic [LANE_IDX_W-1:0] word_lane;
+      pair = flip[index].fm_row[LANE_PAIR_W-1:0];
+      word_lane = {pair, word_odd_lead[pair][flip[index].fm_col]};
+      hits = '0;
+      for (int other = 0; other < REQS; other++) begin
+        hits[other] = other != index && flip[other].leader && flip[other].backward
+            && ahead[index][other] && flip[other].fm_row == flip[index].fm_row
+            && flip[other].fm_col == flip[index].fm_col;
+      end
+      hits[REQS] = flip[index].fm_row[FM_ROW_W-1] == parity
+          && word_valid[pair][flip[index].fm_col]
+          && (word_lane < flip_lane(index)
+              || (word_lane == flip_lane(index) && group_rank_forward_first_q1));
+      leader_fm_rank[index] = rank_count(hits);
+    end
+  end
+
+  // Give every flip the ranks of its groups
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      if (flip[index].backward) begin
+        syn_rank[index] = leader_syn_rank[flip[index].lead];
+        fm_rank[index]  = leader_fm_rank[flip[index].lead];
+      end else begin
+        syn_rank[index] = leader_syn_rank[index];
+        fm_rank[index]  = word_rank[flip_lane(index)/2][flip[index].fm_col];
+      end
+      flip_rank[index].applied   = flip[index].applied;
+      flip_rank[index].primer    = flip[index].primer;
+      flip_rank[index].forward   = !flip[index].backward;
+      flip_rank[index].syn_queue = flip[index].syn_queue;
+      flip_rank[index].syn_rank  = syn_rank[index];
+      flip_rank[index].fm_queue  = fm_queue_index(flip[index].fm_row, flip[index].fm_col);
+      flip_rank[index].fm_rank   = fm_rank[index];
+      flip_rank[index].fm_col    = flip[index].fm_col;
+      flip_rank[index].fm_bit    = flip[index].fm_bit;
+      flip_rank[index].own_term  = flip[index].own_term;
+    end
+  end
+
+  // Route the syndrome groups to their queue ports
+  always_comb begin
+    syn_group = '0;
+    syn_value = '0;
+    for (int queue = 0; queue < SYN_QUEUES; queue++) begin
+      for (int port = 0; port < SYN_NEW_MAX; port++) begin
+        for (int index = 0; index < REQS; index++) begin
+          if (flip[index].leader && flip[index].syn_queue == SYN_QUEUE_W'(queue)
+              && leader_syn_rank[index] == RANK_W'(port)) begin
+            syn_group[queue][port].valid = 1'b1;
+            syn_group[queue][port].lead  = syn_group[queue][port].lead | FLIP_IDX_W'(index);
+            syn_group[queue][port].word  = syn_group[queue][port].word | flip[index].syn_word;
+            if (queue < SET_BANKS) begin
+              syn_value[queue%SET_BANKS][port] = syn_value[queue%SET_BANKS][port]
+                  | flip[index].value;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Route the flip-map groups to their queue ports
+  always_comb begin
+    fm_group = '0;
+    for (int row = 0; row < FM_ROWS; row++) begin
+      for (int col = 0; col < FM_COLS; col++) begin
+        for (int port = 0; port < FM_NEW_MAX; port++) begin
+          int unsigned bank;
+          logic word_here;
+          bank = row * FM_COLS + col;
+          word_here = (row / LANE_PAIRS == int'(parity)) && word_valid[row%LANE_PAIRS][col]
+              && word_rank[row%LANE_PAIRS][col] == RANK_W'(port);
+          for (int index = 0; index < REQS; index++) begin
+            if (flip[index].applied && flip[index].backward
+                && flip[index].fm_row == FM_ROW_W'(row) && flip[index].fm_col == FM_COL_W'(col)
+                && fm_rank[index] == RANK_W'(port)) begin
+              fm_group[bank][port].lanes[flip_lane(index)] = 1'b1;
+              if (flip[index].leader) begin
+                fm_group[bank][port].valid   = 1'b1;
+                fm_group[bank][port].lead    = fm_group[bank][port].lead | FLIP_IDX_W'(index);
+                fm_group[bank][port].addr    = fm_group[bank][port].addr | flip[index].fm_addr;
+                fm_group[bank][port].odd_row = fm_group[bank][port].odd_row
+                    | flip[index].odd_row;
+              end
+            end
+          end
+          if (word_here) begin
+            fm_group[bank][port].valid   = 1'b1;
+            fm_group[bank][port].forward = 1'b1;
+            fm_group[bank][port].addr    = group_rank_forward_addr_q1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_accept_valid_q2 <= 1'b0;
+    end else if (sched_core_flush) begin
+      rank_accept_valid_q2 <= 1'b0;
+    end else begin
+      rank_accept_valid_q2 <= group_rank_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_rank_valid_q1) begin
+      rank_accept_flip_q2  <= flip_rank;
+      rank_accept_syn_q2   <= syn_group;
+      rank_accept_value_q2 <= syn_value;
+      rank_accept_fm_q2    <= fm_group;
+    end
+  end
+
+endmodule
