@@ -5,66 +5,96 @@ module acf_upd_path_chk
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic                                                sched_core_flush,
-    input slot_state_t                                         sched_upd_slot,
-    input fm_queue_view_t [   FM_BANKS-1:0]                    window_upd_fm_queue,
-    input fm_push_t       [      LANES-1:0][    MAX_FLIPS-1:0] upd_window_fm_push,
-    input logic           [ DEFERRED_W-1:0]                    core_ctl_deferred,
-    input logic           [ SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
-    input logic           [ WINDOW_POS-1:0]                    syn_queue_held,
-    input bank_write_t    [            1:0][    SET_BANKS-1:0] queue_commit,
-    input logic           [  SET_SEL_W-1:0]                    decoded_q,
-    input logic           [  SET_SEL_W-1:0]                    backward_q,
-    input logic           [  SET_SEL_W-1:0]                    forward_q,
-    input logic           [   SET_MEMS-1:0][    SET_BANKS-1:0] own_hit,
-    input logic           [   SET_MEMS-1:0][    SET_BANKS-1:0] forward_hit,
-    input logic           [   SET_MEMS-1:0][    SET_BANKS-1:0] backward_hit,
-    input bank_write_t    [  SET_BANKS-1:0]                    gen_bank_write,
-    input logic           [  SET_BANKS-1:0][    SET_SEL_W-1:0] gen_bank_mem,
-    input logic           [  SET_BANKS-1:0][  GEN_COUNT_W-1:0] gen_bank_count,
-    input logic           [   SET_MEMS-1:0][    SET_BANKS-1:0] bank_busy,
-    input logic           [      LANES-1:0]                    accept_deferred,
-    input logic           [      LANES-1:0]                    own_valid,
-    input syn_push_t      [       REQS-1:0]                    accept_syn_push,
-    input logic                                                accept_valid,
-    input logic           [ISSUE_IDX_W-1:0]                    accept_issue,
-    input logic           [      LANES-1:0][  ISSUE_IDX_W-1:0] lane_out_tag
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 sched_core_flush,
+    input slot_state_t                                          sched_upd_slot,
+    input logic                                                 issue_valid,
+    input logic            [ ISSUE_IDX_W-1:0]                   issue_index,
+    input logic                                                 accept_valid,
+    input logic            [ ISSUE_IDX_W-1:0]                   accept_issue,
+    input logic            [       LANES-1:0]                   lane_out_valid,
+    input logic            [       LANES-1:0][ ISSUE_IDX_W-1:0] lane_out_tag,
+    input logic                                                 lane_group_valid,
+    input logic            [ ISSUE_IDX_W-1:0]                   lane_group_issue,
+    input flip_group_t     [        REQS-1:0]                   group_rank_flip_q1,
+    input flip_rank_t      [        REQS-1:0]                   rank_accept_flip_q2,
+    input logic            [        REQS-1:0]                   accept_flip,
+    input logic            [       LANES-1:0]                   accept_deferred,
+    input own_write_t      [       LANES-1:0]                   accept_own,
+    input syn_port_t       [  SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0] accept_syn_port,
+    input fm_port_t        [    FM_BANKS-1:0][  FM_NEW_MAX-1:0] upd_window_fm_port,
+    input fm_queue_state_t [    FM_BANKS-1:0]                   window_upd_fm_state,
+    input logic            [  SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
+    input bank_write_t     [             1:0][   SET_BANKS-1:0] queue_commit,
+    input logic            [   SET_SEL_W-1:0]                   decoded_q,
+    input logic            [   SET_SEL_W-1:0]                   backward_q,
+    input logic            [   SET_SEL_W-1:0]                   forward_q,
+    input logic            [    SET_MEMS-1:0][   SET_BANKS-1:0] own_hit,
+    input logic            [    SET_MEMS-1:0][   SET_BANKS-1:0] forward_hit,
+    input logic            [    SET_MEMS-1:0][   SET_BANKS-1:0] backward_hit,
+    input bank_write_t     [   SET_BANKS-1:0]                   gen_bank_write,
+    input logic            [   SET_BANKS-1:0][   SET_SEL_W-1:0] gen_bank_mem,
+    input logic            [   SET_BANKS-1:0][ GEN_COUNT_W-1:0] gen_bank_count,
+    input logic            [    SET_MEMS-1:0][   SET_BANKS-1:0] bank_busy,
+    input logic            [  DEFERRED_W-1:0]                   core_ctl_deferred
 );
 
   localparam int unsigned COMMIT_FIRST = ACCEPT_DELAY + 1;
   localparam int unsigned COMMIT_LAST = SLOT_CYCLES - 2;
   localparam int unsigned DRAINED_PHASE = SLOT_CYCLES - 1;
+  localparam int unsigned LANE_TO_ACCEPT = REQ_STAGES;
 
+  flip_group_t [REQS-1:0] flip_u;
+  logic [LANE_TO_ACCEPT:1][ISSUE_IDX_W-1:0] lane_issue_q;
+
+  logic [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_occ_next;
+  logic [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_occ_next_q;
   logic syn_occ_ok;
-  logic syn_held_distinct;
+  logic syn_room_ok;
   logic syn_queues_empty;
   logic commit_any;
+  logic fm_occ_ok;
   logic fm_room_ok;
-  logic fm_entry_consistent;
-  logic deferred_silent;
+  logic fm_merge_ok;
+  logic syn_once_ok;
+  logic fm_once_ok;
+  logic own_ok;
+  logic deferred_ok;
   logic bank_single_writer;
   logic gen_yields;
   logic gen_fill_ok;
   logic lane_tags_match;
   logic commit_phase;
 
-  // Syndrome queue state
+  // Keep the first-stage view of each flip until its acceptance cycle
+  always_ff @(posedge clk) begin
+    flip_u <= group_rank_flip_q1;
+    syn_occ_next_q <= syn_occ_next;
+    lane_issue_q[1] <= lane_group_issue;
+    for (int stage = 2; stage <= LANE_TO_ACCEPT; stage++) begin
+      lane_issue_q[stage] <= lane_issue_q[stage-1];
+    end
+  end
+
+  // Syndrome queue depth and room for the appends
   always_comb begin
     syn_occ_ok = 1'b1;
-    syn_held_distinct = 1'b1;
+    syn_room_ok = 1'b1;
     syn_queues_empty = 1'b1;
     commit_any = 1'b0;
     for (int queue = 0; queue < SYN_QUEUES; queue++) begin
-      int held_count;
-      held_count = 0;
-      for (int word = 0; word < SET_BANK_WORDS; word++) begin
-        held_count += int'(syn_queue_held[(queue/SET_BANKS)*CW_PER_SET+word*SET_BANKS+queue%SET_BANKS]);
+      int appends;
+      appends = 0;
+      for (int port = 0; port < SYN_NEW_MAX; port++) begin
+        appends += int'(accept_syn_port[queue][port].valid);
       end
+      syn_occ_next[queue] = syn_queue_occ[queue] - SYN_Q_COUNT_W'(syn_queue_occ[queue] != '0)
+          + SYN_Q_COUNT_W'(appends);
       if (syn_queue_occ[queue] > SYN_Q_COUNT_W'(SYN_Q_DEPTH)) syn_occ_ok = 1'b0;
-      if (syn_queue_occ[queue] != '0 && held_count != int'(syn_queue_occ[queue]) - 1) begin
-        syn_held_distinct = 1'b0;
+      if (int'(syn_queue_occ[queue]) - int'(syn_queue_occ[queue] != '0) + appends
+          > SYN_Q_DEPTH) begin
+        syn_room_ok = 1'b0;
       end
       if (syn_queue_occ[queue] != '0) syn_queues_empty = 1'b0;
     end
@@ -79,53 +109,147 @@ module acf_upd_path_chk
       && sched_upd_slot.phase >= DEC_SLOT_PHASE_W'(COMMIT_FIRST)
       && sched_upd_slot.phase <= DEC_SLOT_PHASE_W'(COMMIT_LAST);
 
-  // Flip-map pushes against the queue view
+  // Flip-map queue depth, room and tail merges
   always_comb begin
+    fm_occ_ok = 1'b1;
     fm_room_ok = 1'b1;
-    fm_entry_consistent = 1'b1;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int flip = 0; flip < MAX_FLIPS; flip++) begin
-        fm_push_t push;
-        int queue;
-        push  = upd_window_fm_push[lane][flip];
-        queue = int'(fm_queue_index(push.row, push.col));
-        if (push.valid) begin
-          if (push.merge) begin
-            if (FM_Q_COUNT_W'(push.entry) >= window_upd_fm_queue[queue].occ
-                || (window_upd_fm_queue[queue].pop && push.entry == '0)
-                || window_upd_fm_queue[queue].addr[push.entry] != push.addr) begin
-              fm_entry_consistent = 1'b0;
+    fm_merge_ok = 1'b1;
+    for (int bank = 0; bank < FM_BANKS; bank++) begin
+      fm_queue_state_t state;
+      int appends;
+      int merges;
+      state = window_upd_fm_state[bank];
+      appends = 0;
+      merges = 0;
+      if (state.occ > FM_Q_COUNT_W'(FM_Q_DEPTH) || (state.pop && state.occ == '0)) begin
+        fm_occ_ok = 1'b0;
+      end
+      for (int port = 0; port < FM_NEW_MAX; port++) begin
+        if (upd_window_fm_port[bank][port].valid) begin
+          if (upd_window_fm_port[bank][port].merge) begin
+            merges++;
+            if (int'(state.occ) - int'(state.pop) < 1
+                || upd_window_fm_port[bank][port].addr != state.tail_addr) begin
+              fm_merge_ok = 1'b0;
             end
-          end else if (int'(window_upd_fm_queue[queue].occ) - int'(window_upd_fm_queue[queue].pop)
-                       + int'(push.entry) >= FM_Q_DEPTH) begin
-            fm_room_ok = 1'b0;
+          end else begin
+            appends++;
           end
-          for (int other = 0; other < LANES * MAX_FLIPS; other++) begin
-            if (upd_window_fm_push[other/MAX_FLIPS][other%MAX_FLIPS].valid
-                && upd_window_fm_push[other/MAX_FLIPS][other%MAX_FLIPS].row == push.row
-                && upd_window_fm_push[other/MAX_FLIPS][other%MAX_FLIPS].col == push.col
-                && (upd_window_fm_push[other/MAX_FLIPS][other%MAX_FLIPS].addr == push.addr)
-                != (upd_window_fm_push[other/MAX_FLIPS][other%MAX_FLIPS].merge == push.merge
-                    && upd_window_fm_push[other/MAX_FLIPS][other%MAX_FLIPS].entry == push.entry)) begin
-              fm_entry_consistent = 1'b0;
+        end
+      end
+      if (merges > 1) fm_merge_ok = 1'b0;
+      if (int'(state.occ) - int'(state.pop) + appends > FM_Q_DEPTH) fm_room_ok = 1'b0;
+    end
+  end
+
+  // Every accepted flip reaches its syndrome queue exactly once, one entry per target
+  always_comb begin
+    syn_once_ok = 1'b1;
+    for (int queue = 0; queue < SYN_QUEUES; queue++) begin
+      for (int word = 0; word < SET_BANK_WORDS; word++) begin
+        int pushed;
+        int wanted;
+        syn_t delta_pushed;
+        syn_t delta_wanted;
+        pushed = 0;
+        wanted = 0;
+        delta_pushed = '0;
+        delta_wanted = '0;
+        for (int port = 0; port < SYN_NEW_MAX; port++) begin
+          if (accept_syn_port[queue][port].valid
+              && accept_syn_port[queue][port].word == SET_BANK_WORD_W'(word)) begin
+            pushed++;
+            delta_pushed = delta_pushed ^ accept_syn_port[queue][port].delta;
+          end
+        end
+        for (int index = 0; index < REQS; index++) begin
+          if (accept_flip[index] && flip_u[index].syn_queue == SYN_QUEUE_W'(queue)
+              && flip_u[index].syn_word == SET_BANK_WORD_W'(word)) begin
+            wanted = 1;
+            if (flip_u[index].backward) begin
+              delta_wanted = delta_wanted
+                  ^ POS_SYN[CW_POS_W'(ROW_W) + CW_POS_W'({accept_issue, flip_lane(index)})];
+            end else begin
+              delta_wanted = delta_wanted ^ POS_SYN[CW_POS_W'({accept_issue, flip_lane(index)})];
             end
           end
         end
+        if (accept_valid && (pushed != wanted || delta_pushed != delta_wanted)) syn_once_ok = 1'b0;
+        if (!accept_valid && pushed != 0) syn_once_ok = 1'b0;
       end
     end
   end
 
-  // Deferred lanes leave every queue and memory alone
+  // Every accepted flip reaches its flip-map queue exactly once
   always_comb begin
-    deferred_silent = 1'b1;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (accept_deferred[lane]) begin
-        if (own_valid[lane]) deferred_silent = 1'b0;
-        for (int flip = 0; flip < MAX_FLIPS; flip++) begin
-          if (upd_window_fm_push[lane][flip].valid) deferred_silent = 1'b0;
-          if (accept_syn_push[lane*MAX_FLIPS+flip].valid) deferred_silent = 1'b0;
+    fm_once_ok = 1'b1;
+    for (int bank = 0; bank < FM_BANKS; bank++) begin
+      int bits_pushed;
+      int bits_wanted;
+      bits_pushed = 0;
+      bits_wanted = 0;
+      for (int port = 0; port < FM_NEW_MAX; port++) begin
+        if (upd_window_fm_port[bank][port].valid) begin
+          bits_pushed += $countones(upd_window_fm_port[bank][port].mask);
         end
       end
+      for (int index = 0; index < REQS; index++) begin
+        int position;
+        int found;
+        position = 0;
+        found = 0;
+        if (accept_flip[index]
+            && fm_queue_index(flip_u[index].fm_row, flip_u[index].fm_col) == FM_Q_SEL_W'(bank)) begin
+          if (flip_u[index].backward) begin
+            position = (int'(accept_issue) + (flip_u[index].odd_row ? FM_CHUNKS / 2 : 0))
+                % FM_CHUNKS * LANES + int'(flip_lane(index));
+          end else begin
+            position = int'(flip_u[index].fm_bit);
+          end
+          for (int port = 0; port < FM_NEW_MAX; port++) begin
+            if (upd_window_fm_port[bank][port].valid
+                && upd_window_fm_port[bank][port].addr == flip_u[index].fm_addr
+                && upd_window_fm_port[bank][port].mask[position]) begin
+              found++;
+            end
+          end
+          if (found != 1) fm_once_ok = 1'b0;
+          bits_wanted++;
+        end
+      end
+      if (bits_pushed != bits_wanted) fm_once_ok = 1'b0;
+    end
+  end
+
+  // Own write-backs and deferred lanes follow the per-flip decisions
+  always_comb begin
+    own_ok = 1'b1;
+    deferred_ok = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic used;
+      logic deferred;
+      syn_t delta;
+      used = 1'b0;
+      deferred = 1'b0;
+      delta = '0;
+      for (int slot = 0; slot < MAX_FLIPS; slot++) begin
+        int unsigned index;
+        index = lane * MAX_FLIPS + slot;
+        if (accept_valid && (accept_flip[index] || rank_accept_flip_q2[index].primer)) begin
+          used = 1'b1;
+          delta = delta ^ rank_accept_flip_q2[index].own_term;
+        end
+        if (accept_valid && rank_accept_flip_q2[index].eligible && !accept_flip[index]) begin
+          deferred = 1'b1;
+        end
+        if (accept_flip[index] && !(accept_valid && rank_accept_flip_q2[index].eligible)) begin
+          own_ok = 1'b0;
+        end
+      end
+      if (accept_own[lane].valid != used || (used && accept_own[lane].delta != delta)) begin
+        own_ok = 1'b0;
+      end
+      if (accept_deferred[lane] != deferred) deferred_ok = 1'b0;
     end
   end
 
@@ -151,30 +275,60 @@ module acf_upd_path_chk
   always_comb begin
     lane_tags_match = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane_out_tag[lane] != accept_issue) lane_tags_match = 1'b0;
+      if (lane_out_tag[lane] != lane_group_issue) lane_tags_match = 1'b0;
     end
   end
 
   a_syn_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) syn_occ_ok);
 
-  a_syn_target_once :
-  assert property (@(posedge clk) disable iff (!rst_n) syn_held_distinct);
+  a_syn_room :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_room_ok);
+
+  a_syn_append :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !sched_core_flush |=> syn_queue_occ == syn_occ_next_q);
+
+  a_fm_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) fm_occ_ok);
 
   a_fm_room :
   assert property (@(posedge clk) disable iff (!rst_n) fm_room_ok);
 
-  a_fm_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) fm_entry_consistent);
+  a_fm_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) fm_merge_ok);
 
-  a_deferred_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) deferred_silent);
+  a_syn_once :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_once_ok);
 
-  a_deferred_range :
-  assert property (@(posedge clk) disable iff (!rst_n) core_ctl_deferred <= DEFERRED_W'(LANES));
+  a_fm_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fm_once_ok);
+
+  a_own_write :
+  assert property (@(posedge clk) disable iff (!rst_n) own_ok);
+
+  a_deferred_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) deferred_ok);
+
+  a_deferred_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_ctl_deferred == DEFERRED_W'($countones($past(accept_deferred))));
 
   a_deferred_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n) sched_core_flush |=> core_ctl_deferred == '0);
+
+  a_accept_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept_valid |-> $past(issue_valid, ACCEPT_DELAY)
+        && $past(issue_index, ACCEPT_DELAY) == accept_issue);
+
+  a_accept_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept_valid |-> lane_issue_q[LANE_TO_ACCEPT] == accept_issue);
+
+  a_lane_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_group_valid |-> lane_tags_match && (&lane_out_valid));
 
   a_commit_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) commit_any |-> commit_phase);
@@ -202,7 +356,40 @@ module acf_upd_path_chk
   a_gen_fill :
   assert property (@(posedge clk) disable iff (!rst_n) gen_fill_ok);
 
-  a_lane_tags :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_valid |-> lane_tags_match);
-
 endmodule
+
+bind acf_upd_path acf_upd_path_chk u_upd_path_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sched_core_flush   (sched_core_flush),
+    .sched_upd_slot     (sched_upd_slot),
+    .issue_valid        (issue_valid),
+    .issue_index        (issue_index),
+    .accept_valid       (accept_valid),
+    .accept_issue       (accept_issue),
+    .lane_out_valid     (lane_out_valid),
+    .lane_out_tag       (lane_out_tag),
+    .lane_group_valid   (lane_group_valid),
+    .lane_group_issue   (pipe_issue_q[1+LANE_LAT]),
+    .group_rank_flip_q1 (group_rank_flip_q1),
+    .rank_accept_flip_q2(rank_accept_flip_q2),
+    .accept_flip        (accept_flip),
+    .accept_deferred    (accept_deferred),
+    .accept_own         (accept_own),
+    .accept_syn_port    (accept_syn_port),
+    .upd_window_fm_port (upd_window_fm_port),
+    .window_upd_fm_state(window_upd_fm_state),
+    .syn_queue_occ      (syn_queue_occ),
+    .queue_commit       (queue_commit),
+    .decoded_q          (decoded_q),
+    .backward_q         (backward_q),
+    .forward_q          (forward_q),
+    .own_hit            (own_hit),
+    .forward_hit        (forward_hit),
+    .backward_hit       (backward_hit),
+    .gen_bank_write     (gen_bank_write),
+    .gen_bank_mem       (gen_bank_mem),
+    .gen_bank_count     (gen_bank_count),
+    .bank_busy          (bank_busy),
+    .core_ctl_deferred  (core_ctl_deferred)
+);

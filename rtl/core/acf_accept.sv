@@ -9,9 +9,8 @@ module acf_accept
     input  logic            [ FM_CHUNK_W-1:0]                        accept_chunk,
     input  flip_rank_t      [       REQS-1:0]                        rank_accept_flip_q2,
     input  syn_group_t      [ SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]       rank_accept_syn_q2,
-    input  syn_t            [  SET_BANKS-1:0][SYN_NEW_MAX-1:0]       rank_accept_value_q2,
+    input  syn_t            [ SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]       rank_accept_value_q2,
     input  fm_group_t       [   FM_BANKS-1:0][ FM_NEW_MAX-1:0]       rank_accept_fm_q2,
-    input  syn_t            [      LANES-1:0]                        cross_forward,
     input  logic            [ SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0]     syn_queue_occ,
     input  fm_queue_state_t [   FM_BANKS-1:0]                        window_upd_fm_state,
     output logic            [       REQS-1:0]                        accept_flip,
@@ -27,17 +26,21 @@ module acf_accept
   logic [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_fits;
   logic [REQS-1:0] syn_ok;
   logic [REQS-1:0] fm_ok;
+  logic [REQS-1:0] group_ok;
   logic [LANE_PAIRS-1:0][FM_COLS-1:0] word_any;
   logic [LANE_PAIRS-1:0][FM_COLS-1:0][FM_SEG_W-1:0] word_mask;
   logic [1:0][FM_CHUNK_W-1:0] chunk;
 
   assign valid = rank_accept_valid_q2;
 
-  // Compare each rank with the room of its syndrome queue
+  // Compare each rank with the room left once the head has gone
   always_comb begin
     for (int queue = 0; queue < SYN_QUEUES; queue++) begin
+      logic pop;
+      pop = syn_queue_occ[queue] != '0;
       for (int rank = 0; rank < SYN_NEW_MAX; rank++) begin
-        syn_fits[queue][rank] = syn_queue_occ[queue] < SYN_Q_COUNT_W'(SYN_Q_DEPTH - rank);
+        syn_fits[queue][rank] = syn_queue_occ[queue]
+            < SYN_Q_COUNT_W'(SYN_Q_DEPTH - rank + int'(pop));
       end
     end
   end
@@ -55,21 +58,36 @@ module acf_accept
         fm_merge[bank][rank] = rank_accept_fm_q2[bank][rank].valid && tail
             && rank_accept_fm_q2[bank][rank].addr == state.tail_addr;
         fm_fits[bank][rank] = fm_merge[bank][rank]
-            || state.occ < FM_Q_COUNT_W'(FM_Q_DEPTH - rank + int'(merged));
+            || state.occ < FM_Q_COUNT_W'(FM_Q_DEPTH - rank + int'(merged) + int'(state.pop));
         merged = merged | fm_merge[bank][rank];
       end
     end
   end
 
-  // Accept a flip when both of its groups fit
+  // Look up the fit of each flip's groups
   always_comb begin
     for (int index = 0; index < REQS; index++) begin
       syn_ok[index] = rank_accept_flip_q2[index].syn_rank != RANK_OVER
           && syn_fits[rank_accept_flip_q2[index].syn_queue][rank_accept_flip_q2[index].syn_rank[0]];
       fm_ok[index] = rank_accept_flip_q2[index].fm_rank != RANK_OVER
           && fm_fits[rank_accept_flip_q2[index].fm_queue][rank_accept_flip_q2[index].fm_rank[0]];
-      accept_flip[index] = valid && rank_accept_flip_q2[index].applied && syn_ok[index]
-          && fm_ok[index];
+    end
+  end
+
+  // Accept a syndrome group when the flip-map groups of all its flips fit
+  always_comb begin
+    for (int lead = 0; lead < REQS; lead++) begin
+      group_ok[lead] = syn_ok[lead];
+      for (int index = lead; index < REQS; index++) begin
+        if (rank_accept_flip_q2[index].eligible && !fm_ok[index]
+            && rank_accept_flip_q2[index].lead == FLIP_IDX_W'(lead)) begin
+          group_ok[lead] = 1'b0;
+        end
+      end
+    end
+    for (int index = 0; index < REQS; index++) begin
+      accept_flip[index] = valid && rank_accept_flip_q2[index].eligible
+          && group_ok[rank_accept_flip_q2[index].lead];
     end
   end
 
@@ -85,7 +103,7 @@ module acf_accept
           accept_own[lane].valid = 1'b1;
           accept_own[lane].delta = accept_own[lane].delta ^ rank_accept_flip_q2[index].own_term;
         end
-        if (valid && rank_accept_flip_q2[index].applied && !accept_flip[index]) begin
+        if (valid && rank_accept_flip_q2[index].eligible && !accept_flip[index]) begin
           accept_deferred[lane] = 1'b1;
         end
       end
@@ -100,27 +118,23 @@ module acf_accept
         group = rank_accept_syn_q2[queue][rank];
         accept_syn_port[queue][rank].valid = valid && group.valid && accept_flip[group.lead];
         accept_syn_port[queue][rank].word = group.word;
-        if (queue < SET_BANKS) begin
-          accept_syn_port[queue][rank].delta = rank_accept_value_q2[queue%SET_BANKS][rank];
-        end else begin
-          accept_syn_port[queue][rank].delta = cross_forward[flip_lane(int'(group.lead))];
-        end
+        accept_syn_port[queue][rank].delta = rank_accept_value_q2[queue][rank];
       end
     end
   end
 
-  // Build the forward words from the flips that passed their syndrome groups
-  always_comb begin
-    for (int pair = 0; pair < LANE_PAIRS; pair++) begin
-      for (int col = 0; col < FM_COLS; col++) begin
+  // Build the forward words from the accepted flips
+  for (genvar pair = 0; pair < LANE_PAIRS; pair++) begin : g_word_pair
+    for (genvar col = 0; col < FM_COLS; col++) begin : g_word_col
+      always_comb begin
         word_any[pair][col]  = 1'b0;
         word_mask[pair][col] = '0;
         for (int slot = 0; slot < 2 * MAX_FLIPS; slot++) begin
           int unsigned index;
           logic passed;
           index = 2 * pair * MAX_FLIPS + slot;
-          passed = valid && rank_accept_flip_q2[index].applied && rank_accept_flip_q2[index].forward
-              && syn_ok[index] && rank_accept_flip_q2[index].fm_col == FM_COL_W'(col);
+          passed = accept_flip[index] && rank_accept_flip_q2[index].forward
+              && rank_accept_flip_q2[index].fm_col == FM_COL_W'(col);
           word_any[pair][col] = word_any[pair][col] | passed;
           for (int position = 0; position < FM_SEG_W; position++) begin
             if (passed && rank_accept_flip_q2[index].fm_bit == FM_SEG_BIT_W'(position)) begin
@@ -137,21 +151,20 @@ module acf_accept
   assign chunk[1] = accept_chunk + FM_CHUNK_W'(FM_CHUNKS / 2);
 
   // Hand the accepted flip-map groups to their banks
-  always_comb begin
-    for (int bank = 0; bank < FM_BANKS; bank++) begin
-      for (int rank = 0; rank < FM_NEW_MAX; rank++) begin
-        fm_group_t group;
-        int unsigned pair;
-        int unsigned col;
-        group = rank_accept_fm_q2[bank][rank];
-        pair  = (bank / FM_COLS) % LANE_PAIRS;
-        col   = bank % FM_COLS;
+  for (genvar bank = 0; bank < FM_BANKS; bank++) begin : g_fm_port
+    for (genvar rank = 0; rank < FM_NEW_MAX; rank++) begin : g_rank
+      localparam int unsigned PAIR = (bank / FM_COLS) % LANE_PAIRS;
+      localparam int unsigned COL = bank % FM_COLS;
+
+      fm_group_t group;
+      assign group = rank_accept_fm_q2[bank][rank];
+
+      always_comb begin
         upd_window_fm_port[bank][rank].merge = fm_merge[bank][rank];
         upd_window_fm_port[bank][rank].addr  = group.addr;
         if (group.forward) begin
-          upd_window_fm_port[bank][rank].valid = valid && group.valid && fm_fits[bank][rank]
-              && word_any[pair][col];
-          upd_window_fm_port[bank][rank].mask = word_mask[pair][col];
+          upd_window_fm_port[bank][rank].valid = valid && group.valid && word_any[PAIR][COL];
+          upd_window_fm_port[bank][rank].mask  = word_mask[PAIR][COL];
         end else begin
           upd_window_fm_port[bank][rank].valid = valid && group.valid && accept_flip[group.lead];
           for (int position = 0; position < FM_SEG_W; position++) begin

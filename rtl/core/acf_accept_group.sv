@@ -15,6 +15,7 @@ module acf_accept_group
     input  logic        [  SET_SEL_W-1:0]                          slot_decoded,
     input  logic        [  SET_SEL_W-1:0]                          slot_backward,
     input  syn_t        [      LANES-1:0]                          cross_backward,
+    input  syn_t        [      LANES-1:0]                          cross_forward,
     output logic                                                   group_rank_valid_q1,
     output logic                                                   group_rank_parity_q1,
     output logic                                                   group_rank_forward_first_q1,
@@ -58,7 +59,7 @@ module acf_accept_group
 
         flip_class[index] = '0;
         flip_class[index].backward = pos < ROW_OFFSET;
-        flip_class[index].applied = exists && (!flip_class[index].backward || slot_column_kind == FLIP_APPLY);
+        flip_class[index].eligible = exists && (!flip_class[index].backward || slot_column_kind == FLIP_APPLY);
         flip_class[index].primer = exists && flip_class[index].backward && slot_column_kind == FLIP_OWN;
         flip_class[index].own_term = flip_syndrome(pos);
 
@@ -84,14 +85,13 @@ module acf_accept_group
     end
   end
 
-  // Compare backward rows across lanes
+  // Compare positions across lanes
   always_comb begin
     same_row = '0;
     for (int first = 0; first < REQS; first++) begin
       for (int second = 0; second < first; second++) begin
         if (flip_lane(first) != flip_lane(second)) begin
-          same_row[first][second] = flip_class[first].applied && flip_class[first].backward
-              && flip_class[second].applied && flip_class[second].backward
+          same_row[first][second] = flip_class[first].eligible && flip_class[second].eligible
               && flip_pos[first] == flip_pos[second];
           same_row[second][first] = same_row[first][second];
         end
@@ -99,7 +99,7 @@ module acf_accept_group
     end
   end
 
-  // Form the backward groups, the lowest lane leads
+  // Form the syndrome groups, the lowest lane leads
   always_comb begin
     for (int index = 0; index < REQS; index++) begin
       group_lanes[index] = '0;
@@ -111,17 +111,18 @@ module acf_accept_group
           if (flip_lane(other) < flip_lane(index)) group_lead[index] = FLIP_IDX_W'(other);
         end
       end
-      group_leader[index] = flip_class[index].applied && group_lead[index] == FLIP_IDX_W'(index);
+      group_leader[index] = flip_class[index].eligible && group_lead[index] == FLIP_IDX_W'(index);
     end
   end
 
-  // Add the crossing terms of each backward group once
+  // Add the crossing terms of each group once
   always_comb begin
     for (int index = 0; index < REQS; index++) begin
       group_value[index] = '0;
-      if (flip_class[index].backward) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (group_lanes[index][lane]) group_value[index] = group_value[index] ^ cross_backward[lane];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (group_lanes[index][lane]) begin
+          group_value[index] = group_value[index]
+              ^ (flip_class[index].backward ? cross_backward[lane] : cross_forward[lane]);
         end
       end
     end

@@ -17,7 +17,7 @@ module acf_accept_rank
     output logic                                                    rank_accept_valid_q2,
     output flip_rank_t  [       REQS-1:0]                           rank_accept_flip_q2,
     output syn_group_t  [ SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0]         rank_accept_syn_q2,
-    output syn_t        [  SET_BANKS-1:0][ SYN_NEW_MAX-1:0]         rank_accept_value_q2,
+    output syn_t        [ SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0]         rank_accept_value_q2,
     output fm_group_t   [   FM_BANKS-1:0][  FM_NEW_MAX-1:0]         rank_accept_fm_q2
 );
 
@@ -38,7 +38,7 @@ module acf_accept_rank
 
   flip_rank_t [REQS-1:0] flip_rank;
   syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_group;
-  syn_t [SET_BANKS-1:0][SYN_NEW_MAX-1:0] syn_value;
+  syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_value;
   fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_group;
 
   // Add two counts that saturate at RANK_OVER
@@ -80,8 +80,8 @@ module acf_accept_rank
   end
 
   // Rank the syndrome groups in their queues
-  always_comb begin
-    for (int index = 0; index < REQS; index++) begin
+  for (genvar index = 0; index < REQS; index++) begin : g_syn_rank
+    always_comb begin
       hit_t hits;
       hits = '0;
       for (int other = 0; other < REQS; other++) begin
@@ -105,9 +105,9 @@ module acf_accept_rank
           int unsigned odd;
           even     = 2 * pair * MAX_FLIPS + slot;
           odd      = even + MAX_FLIPS;
-          even_hit = even_hit | (flip[even].applied && !flip[even].backward
+          even_hit = even_hit | (flip[even].eligible && !flip[even].backward
               && flip[even].fm_col == FM_COL_W'(col));
-          odd_hit  = odd_hit | (flip[odd].applied && !flip[odd].backward
+          odd_hit  = odd_hit | (flip[odd].eligible && !flip[odd].backward
               && flip[odd].fm_col == FM_COL_W'(col));
         end
         word_valid[pair][col]    = even_hit | odd_hit;
@@ -117,9 +117,9 @@ module acf_accept_rank
   end
 
   // Rank the forward words among the backward groups of their bank
-  always_comb begin
-    for (int pair = 0; pair < LANE_PAIRS; pair++) begin
-      for (int col = 0; col < FM_COLS; col++) begin
+  for (genvar pair = 0; pair < LANE_PAIRS; pair++) begin : g_word_pair
+    for (genvar col = 0; col < FM_COLS; col++) begin : g_word_col
+      always_comb begin
         hit_t hits;
         logic [LANE_IDX_W-1:0] lead_lane;
         lead_lane = {LANE_PAIR_W'(pair), word_odd_lead[pair][col]};
@@ -137,8 +137,8 @@ module acf_accept_rank
   end
 
   // Rank the backward groups in their flip-map queues
-  always_comb begin
-    for (int index = 0; index < REQS; index++) begin
+  for (genvar index = 0; index < REQS; index++) begin : g_fm_rank
+    always_comb begin
       hit_t hits;
       logic [LANE_PAIR_W-1:0] pair;
       logic [LANE_IDX_W-1:0] word_lane;
@@ -161,16 +161,16 @@ module acf_accept_rank
   // Give every flip the ranks of its groups
   always_comb begin
     for (int index = 0; index < REQS; index++) begin
+      syn_rank[index] = leader_syn_rank[flip[index].lead];
       if (flip[index].backward) begin
-        syn_rank[index] = leader_syn_rank[flip[index].lead];
-        fm_rank[index]  = leader_fm_rank[flip[index].lead];
+        fm_rank[index] = leader_fm_rank[flip[index].lead];
       end else begin
-        syn_rank[index] = leader_syn_rank[index];
-        fm_rank[index]  = word_rank[flip_lane(index)/2][flip[index].fm_col];
+        fm_rank[index] = word_rank[flip_lane(index)/2][flip[index].fm_col];
       end
-      flip_rank[index].applied   = flip[index].applied;
+      flip_rank[index].eligible   = flip[index].eligible;
       flip_rank[index].primer    = flip[index].primer;
       flip_rank[index].forward   = !flip[index].backward;
+      flip_rank[index].lead      = flip[index].lead;
       flip_rank[index].syn_queue = flip[index].syn_queue;
       flip_rank[index].syn_rank  = syn_rank[index];
       flip_rank[index].fm_queue  = fm_queue_index(flip[index].fm_row, flip[index].fm_col);
@@ -182,21 +182,18 @@ module acf_accept_rank
   end
 
   // Route the syndrome groups to their queue ports
-  always_comb begin
-    syn_group = '0;
-    syn_value = '0;
-    for (int queue = 0; queue < SYN_QUEUES; queue++) begin
-      for (int port = 0; port < SYN_NEW_MAX; port++) begin
+  for (genvar queue = 0; queue < SYN_QUEUES; queue++) begin : g_syn_route
+    for (genvar port = 0; port < SYN_NEW_MAX; port++) begin : g_port
+      always_comb begin
+        syn_group[queue][port] = '0;
+        syn_value[queue][port] = '0;
         for (int index = 0; index < REQS; index++) begin
           if (flip[index].leader && flip[index].syn_queue == SYN_QUEUE_W'(queue)
               && leader_syn_rank[index] == RANK_W'(port)) begin
             syn_group[queue][port].valid = 1'b1;
             syn_group[queue][port].lead  = syn_group[queue][port].lead | FLIP_IDX_W'(index);
             syn_group[queue][port].word  = syn_group[queue][port].word | flip[index].syn_word;
-            if (queue < SET_BANKS) begin
-              syn_value[queue%SET_BANKS][port] = syn_value[queue%SET_BANKS][port]
-                  | flip[index].value;
-            end
+            syn_value[queue][port]       = syn_value[queue][port] | flip[index].value;
           end
         end
       end
@@ -204,34 +201,34 @@ module acf_accept_rank
   end
 
   // Route the flip-map groups to their queue ports
-  always_comb begin
-    fm_group = '0;
-    for (int row = 0; row < FM_ROWS; row++) begin
-      for (int col = 0; col < FM_COLS; col++) begin
-        for (int port = 0; port < FM_NEW_MAX; port++) begin
-          int unsigned bank;
+  for (genvar row = 0; row < FM_ROWS; row++) begin : g_fm_row
+    for (genvar col = 0; col < FM_COLS; col++) begin : g_fm_col
+      for (genvar port = 0; port < FM_NEW_MAX; port++) begin : g_port
+        localparam int unsigned BANK = row * FM_COLS + col;
+
+        always_comb begin
           logic word_here;
-          bank = row * FM_COLS + col;
           word_here = (row / LANE_PAIRS == int'(parity)) && word_valid[row%LANE_PAIRS][col]
               && word_rank[row%LANE_PAIRS][col] == RANK_W'(port);
+          fm_group[BANK][port] = '0;
           for (int index = 0; index < REQS; index++) begin
-            if (flip[index].applied && flip[index].backward
+            if (flip[index].eligible && flip[index].backward
                 && flip[index].fm_row == FM_ROW_W'(row) && flip[index].fm_col == FM_COL_W'(col)
                 && fm_rank[index] == RANK_W'(port)) begin
-              fm_group[bank][port].lanes[flip_lane(index)] = 1'b1;
+              fm_group[BANK][port].lanes[flip_lane(index)] = 1'b1;
               if (flip[index].leader) begin
-                fm_group[bank][port].valid   = 1'b1;
-                fm_group[bank][port].lead    = fm_group[bank][port].lead | FLIP_IDX_W'(index);
-                fm_group[bank][port].addr    = fm_group[bank][port].addr | flip[index].fm_addr;
-                fm_group[bank][port].odd_row = fm_group[bank][port].odd_row
+                fm_group[BANK][port].valid   = 1'b1;
+                fm_group[BANK][port].lead    = fm_group[BANK][port].lead | FLIP_IDX_W'(index);
+                fm_group[BANK][port].addr    = fm_group[BANK][port].addr | flip[index].fm_addr;
+                fm_group[BANK][port].odd_row = fm_group[BANK][port].odd_row
                     | flip[index].odd_row;
               end
             end
           end
           if (word_here) begin
-            fm_group[bank][port].valid   = 1'b1;
-            fm_group[bank][port].forward = 1'b1;
-            fm_group[bank][port].addr    = group_rank_forward_addr_q1;
+            fm_group[BANK][port].valid   = 1'b1;
+            fm_group[BANK][port].forward = 1'b1;
+            fm_group[BANK][port].addr    = group_rank_forward_addr_q1;
           end
         end
       end

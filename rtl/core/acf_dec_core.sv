@@ -29,9 +29,20 @@ module acf_dec_core
   set_event_t                                    sched_upd_retire;
   close_event_t                                  sched_window_close;
   set_event_t                                    sched_window_clear;
-  fm_queue_view_t [ FM_BANKS-1:0]                window_upd_fm_queue;
-  fm_push_t       [    LANES-1:0][MAX_FLIPS-1:0] upd_window_fm_push;
   scan_result_t                                  upd_window_scan;
+  fm_queue_state_t [FM_BANKS-1:0]                window_upd_fm_state;
+
+  // The window memory still has the per-flip interface, so both sides are tied off here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fm_port_t       [ FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port;
+  fm_queue_view_t [ FM_BANKS-1:0]                window_upd_fm_queue;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fm_push_t       [    LANES-1:0][MAX_FLIPS-1:0] upd_window_fm_push;
+
+  always_comb begin
+    for (int bank = 0; bank < FM_BANKS; bank++) window_upd_fm_state[bank] = '0;
+    for (int lane = 0; lane < LANES; lane++) upd_window_fm_push[lane] = '0;
+  end
 
   // Epochs, slots and window bookkeeping
   acf_iter_sched u_iter_sched (
@@ -58,8 +69,8 @@ module acf_dec_core
       .sched_upd_forming  (sched_upd_forming),
       .sched_upd_slot     (sched_upd_slot),
       .sched_upd_retire   (sched_upd_retire),
-      .window_upd_fm_queue(window_upd_fm_queue),
-      .upd_window_fm_push (upd_window_fm_push),
+      .window_upd_fm_state(window_upd_fm_state),
+      .upd_window_fm_port (upd_window_fm_port),
       .upd_window_scan    (upd_window_scan),
       .core_ctl_deferred  (core_ctl_deferred)
   );

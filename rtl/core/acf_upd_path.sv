@@ -54,7 +54,7 @@ module acf_upd_path
   logic [PIPE_LAST:2] pipe_valid_q;
   logic [ISSUE_IDX_W-1:0] pipe_issue_q[PIPE_LAST:2];
   syn_t [LANES-1:0] cross_group_backward;
-  syn_t [LANES-1:0] cross_accept_forward;
+  syn_t [LANES-1:0] cross_group_forward;
 
   logic [LANES-1:0] lane_out_valid;
   dec_result_t [LANES-1:0] lane_out_result;
@@ -74,7 +74,7 @@ module acf_upd_path
   logic rank_accept_valid_q2;
   flip_rank_t [REQS-1:0] rank_accept_flip_q2;
   syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_syn_q2;
-  syn_t [SET_BANKS-1:0][SYN_NEW_MAX-1:0] rank_accept_value_q2;
+  syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_value_q2;
   fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] rank_accept_fm_q2;
 
   logic accept_valid;
@@ -192,11 +192,7 @@ module acf_upd_path
       for (int lane = 0; lane < LANES; lane++) begin
         cross_group_backward[lane] <= POS_SYN[CW_POS_W'(ROW_W)
             + CW_POS_W'({pipe_issue_q[LANE_OUT-1], LANE_IDX_W'(lane)})];
-      end
-    end
-    if (pipe_valid_q[PIPE_LAST-1]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        cross_accept_forward[lane] <= POS_SYN[{pipe_issue_q[PIPE_LAST-1], LANE_IDX_W'(lane)}];
+        cross_group_forward[lane] <= POS_SYN[{pipe_issue_q[LANE_OUT-1], LANE_IDX_W'(lane)}];
       end
     end
   end
@@ -215,6 +211,7 @@ module acf_upd_path
       .slot_decoded               (decoded_q),
       .slot_backward              (backward_q),
       .cross_backward             (cross_group_backward),
+      .cross_forward              (cross_group_forward),
       .group_rank_valid_q1        (group_rank_valid_q1),
       .group_rank_parity_q1       (group_rank_parity_q1),
       .group_rank_forward_first_q1(group_rank_forward_first_q1),
@@ -252,7 +249,6 @@ module acf_upd_path
       .rank_accept_syn_q2  (rank_accept_syn_q2),
       .rank_accept_value_q2(rank_accept_value_q2),
       .rank_accept_fm_q2   (rank_accept_fm_q2),
-      .cross_forward       (cross_accept_forward),
       .syn_queue_occ       (syn_queue_occ),
       .window_upd_fm_state (window_upd_fm_state),
       .accept_flip         (accept_flip),

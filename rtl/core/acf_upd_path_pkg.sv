@@ -38,7 +38,7 @@ package acf_upd_path_pkg;
 
   // Flip after the first request stage
   typedef struct packed {
-    logic                       applied;
+    logic                       eligible;
     logic                       primer;
     logic                       backward;
     logic                       leader;
@@ -57,9 +57,10 @@ package acf_upd_path_pkg;
 
   // Flip after the second request stage, ranks saturate at RANK_OVER
   typedef struct packed {
-    logic                    applied;
+    logic                    eligible;
     logic                    primer;
     logic                    forward;
+    logic [FLIP_IDX_W-1:0]   lead;
     logic [SYN_QUEUE_W-1:0]  syn_queue;
     logic [RANK_W-1:0]       syn_rank;
     logic [FM_Q_SEL_W-1:0]   fm_queue;

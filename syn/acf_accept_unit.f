@@ -1,0 +1,9 @@
+--unroll-limit=1000000
+rtl/pkg/acf_pkg.sv
+rtl/core/acf_core_pkg.sv
+rtl/core/acf_upd_path_pkg.sv
+rtl/core/acf_accept_group.sv
+rtl/core/acf_accept_rank.sv
+rtl/core/acf_accept.sv
+rtl/core/acf_syn_queue.sv
+syn/acf_accept_unit.sv
