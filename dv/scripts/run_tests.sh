@@ -8,9 +8,12 @@ build_dir=${BUILD_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
 list=${TEST_LIST:-dv/tests/tests.txt}
 filter=${TESTS:-}
-# Compile the C++ lightly, because the wide datapaths make -Os builds take minutes
+# Compile the C++ lightly, because the wide datapaths make -Os builds take minutes.
+# Keep loops as loops: unrolling the decoding core's request loops gave about
+# 500 MB of C++ and builds of over an hour, against a few minutes without.
 verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
-  -O2 --output-split 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+  -O2 --output-split 20000 --unroll-count 1 --unroll-stmts 1
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
 
 mkdir -p "$build_dir/logs"
 

@@ -13,7 +13,7 @@ package acf_core_pkg;
   localparam int unsigned EPOCH_LEAD = 7;
   localparam int unsigned START_TO_EPOCH = WORDS_PER_FRAME - 1 - EPOCH_LEAD;
   localparam int unsigned REQ_STAGES = 2;
-  localparam int unsigned ACCEPT_DELAY = LANE_LAT + 1;
+  localparam int unsigned ACCEPT_DELAY = 1 + LANE_LAT + REQ_STAGES;
   localparam int unsigned DEC_SLOT_W = 3;
   localparam int unsigned DEC_SLOT_PHASE_W = 6;
   localparam int unsigned ISSUE_IDX_W = 6;
@@ -97,22 +97,7 @@ package acf_core_pkg;
     fm_entry_t entry;
   } fm_inflight_t;
 
-  // Crossing syndrome request of one applied flip
-  typedef struct packed {
-    logic                valid;
-    logic                backward;
-    logic [CW_IDX_W-1:0] word;
-    syn_t                term;
-  } syn_req_t;
 
-  // Flip-map request of one applied flip
-  typedef struct packed {
-    logic                    valid;
-    logic [FM_ROW_W-1:0]     row;
-    logic [FM_COL_W-1:0]     col;
-    logic [FM_ADDR_W-1:0]    addr;
-    logic [FM_SEG_BIT_W-1:0] bit_index;
-  } fm_req_t;
 
   // Slot state, held from S_j to S_j + 52
   typedef struct packed {
@@ -138,23 +123,7 @@ package acf_core_pkg;
     logic [RETIRE_CNT_W-1:0] count;
   } close_event_t;
 
-  // Flip-map queue state seen by acceptance
-  typedef struct packed {
-    logic [FM_Q_COUNT_W-1:0]              occ;
-    logic                                 pop;
-    logic [FM_Q_DEPTH-1:0][FM_ADDR_W-1:0] addr;
-  } fm_queue_view_t;
 
-  // Applied flip of an accepted lane, placed in its flip-map queue
-  typedef struct packed {
-    logic                    valid;
-    logic [FM_ROW_W-1:0]     row;
-    logic [FM_COL_W-1:0]     col;
-    logic [FM_ADDR_W-1:0]    addr;
-    logic [FM_SEG_BIT_W-1:0] bit_index;
-    logic                    merge;
-    logic [FM_Q_IDX_W-1:0]   entry;
-  } fm_push_t;
 
   // Accepted syndrome group for one queue port, in rank order
   typedef struct packed {
