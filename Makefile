@@ -3,8 +3,6 @@
 SHELL := /bin/bash
 TOP := acf_top
 RTL_LIST := rtl/acf.f
-CORE_TOP := acf_dec_core
-CORE_LIST := rtl/core/acf_dec_core.f
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
@@ -21,10 +19,6 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_LIST)
 	@echo "lint: slang on $(TOP)"
 	slang --top $(TOP) -f $(RTL_LIST) -Wextra --error-limit=0 -Werror
-	@echo "lint: verilator -Wall on $(CORE_TOP), not yet instantiated in $(TOP)"
-	verilator --lint-only -Wall --top-module $(CORE_TOP) -f $(CORE_LIST)
-	@echo "lint: slang on $(CORE_TOP)"
-	slang --top $(CORE_TOP) -f $(CORE_LIST) -Wextra --error-limit=0 -Werror
 
 # Run the self-checking tests from the test list
 test:

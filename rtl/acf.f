@@ -4,6 +4,10 @@ rtl/ctl/acf_ctl_pkg.sv
 rtl/tx/acf_stc_encoder_pkg.sv
 rtl/rx/acf_frame_aligner_pkg.sv
 rtl/rx/acf_syn_gen_pkg.sv
+rtl/core/acf_gf_pkg.sv
+rtl/core/acf_core_pkg.sv
+rtl/core/acf_upd_path_pkg.sv
+rtl/core/acf_window_mem_pkg.sv
 rtl/common/acf_reset_sync.sv
 rtl/common/acf_ram_sp.sv
 rtl/common/acf_clock_gate.sv
@@ -37,4 +41,25 @@ rtl/rx/acf_chan_track.sv
 rtl/rx/acf_rx_deframer.sv
 rtl/rx/acf_rx_gearbox.sv
 rtl/rx/acf_client_rx.sv
+rtl/core/acf_gf_inv_rom.sv
+rtl/core/acf_gf_log_rom.sv
+rtl/core/acf_cubic_root_rom.sv
+rtl/core/acf_dec_lane.sv
+rtl/core/acf_iter_sched.sv
+rtl/core/acf_set_mem.sv
+rtl/core/acf_lane_read_mux.sv
+rtl/core/acf_gen_buffer.sv
+rtl/core/acf_accept_count.sv
+rtl/core/acf_accept.sv
+rtl/core/acf_syn_queue.sv
+rtl/core/acf_retire_scan.sv
+rtl/core/acf_upd_path.sv
+rtl/core/acf_delay_line.sv
+rtl/core/acf_fm_bank.sv
+rtl/core/acf_flip_map.sv
+rtl/core/acf_block_table.sv
+rtl/core/acf_out_seq.sv
+rtl/core/acf_out_merge.sv
+rtl/core/acf_window_mem.sv
+rtl/core/acf_dec_core.sv
 rtl/acf_top.sv

@@ -69,13 +69,13 @@ module acf_top
   align_state_e                       align_ctl_state;
   logic                               align_ctl_in_frame;
   logic                               align_ctl_lof_event;
-  // The decoding core that takes these is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   gen_write_t                         gen_upd_write;
+  // The core finds block starts from the pair index of gen_upd_write
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                               gen_sched_block_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [       W_W-1:0]      ctl_core_w;
   logic                               ctl_window_fec_bypass;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                               ctl_deframer_fec_bypass;
   logic                               ctl_client_loopback;
@@ -257,17 +257,25 @@ module acf_top
   );
 
   // Decoding core and window memory
-  // The core is not built yet, so the decoded receive output is absent and
-  // its statistics read zero.
-  assign window_deframer_word = '0;
-  assign window_deframer_next_word = '0;
-  assign window_ctl_corr_ones = '0;
-  assign window_ctl_corr_zeros = '0;
-  assign window_ctl_adjusting = 1'b0;
-  assign core_ctl_uncorr_valid = 1'b0;
-  assign core_ctl_uncorr_count = '0;
-  assign core_ctl_deferred = '0;
-  assign core_ctl_w_in_use = '0;
+  acf_dec_core u_dec_core (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rx_srst(ctl_rx_srst),
+      .align_window_pair(align_gen_pair),
+      .align_window_primer(align_gen_primer),
+      .gen_upd_write(gen_upd_write),
+      .ctl_core_w(ctl_core_w),
+      .ctl_window_fec_bypass(ctl_window_fec_bypass),
+      .window_deframer_word(window_deframer_word),
+      .window_deframer_next_word(window_deframer_next_word),
+      .window_ctl_corr_ones(window_ctl_corr_ones),
+      .window_ctl_corr_zeros(window_ctl_corr_zeros),
+      .window_ctl_adjusting(window_ctl_adjusting),
+      .core_ctl_uncorr_valid(core_ctl_uncorr_valid),
+      .core_ctl_uncorr_count(core_ctl_uncorr_count),
+      .core_ctl_deferred(core_ctl_deferred),
+      .core_ctl_w_in_use(core_ctl_w_in_use)
+  );
 
   // Receive deframer
   acf_rx_deframer u_rx_deframer (
