@@ -1,5 +1,4 @@
 -f rtl/acf.f
-rtl/core/acf_core_pkg.sv
 dv/checkers/acf_client_tx_chk.sv
 dv/checkers/acf_client_rx_chk.sv
 dv/checkers/acf_ctl_chk.sv
@@ -10,4 +9,5 @@ dv/model/acf_model_pkg.sv
 dv/model/acf_rx_model_pkg.sv
 dv/tb/top/acf_tb_if.sv
 dv/tb/top/acf_tb_pkg.sv
+dv/tb/top/acf_tb_rx_pkg.sv
 dv/tb/top_rx/tb_top_rx.sv

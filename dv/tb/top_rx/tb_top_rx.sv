@@ -8,15 +8,9 @@ module tb_top_rx;
   import acf_model_pkg::*;
   import acf_rx_model_pkg::*;
   import acf_tb_pkg::*;
+  import acf_tb_rx_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 40000;
-
-  localparam logic [11:0] REG_LOF_EVENTS = 12'h044;
-  localparam int CTRL_RX_SRST = 1;
-  localparam int LINE_PRBS_CHK = 1;
-  localparam int STATUS_IN_FRAME = 2;
-  localparam int STATUS_LOF = 3;
-  localparam logic [31:0] ALIGN_CFG_RESET = 32'h0004_0208;
 
   // Marker to status change, with room for the polling interval
   localparam int STATE_DELAY = 24;
@@ -65,17 +59,14 @@ module tb_top_rx;
   );
 
   acf_tb_env env;
-  string test_name;
-  int seed;
-
-  // Line channel state
+  acf_tb_rx_env rx_env;
+  acf_line_channel line;
   acf_channel channel;
   acf_tb_random line_random;
-  bit random_source;
-  int marker_flips;
-  int marker_cycles[$];
-  line_t tx_seen[int];
-  line_t rx_sent[int];
+  string test_name;
+  int seed;
+  int watchdog_cycles;
+
   int rx_srst_cycles;
   int m_client_in_srst;
 
@@ -87,15 +78,14 @@ module tb_top_rx;
 
   poll_t polls[$];
 
-  // Feed rx_line_data from tx_line_data in the same cycle
-  task automatic run_line();
+  // Check the transmitted PRBS and the port during RX_SRST
+  task automatic watch_line();
     forever begin
       line_t sent;
       int cycle;
       @(negedge vif.clk);
       cycle = vif.cycle;
-      sent = vif.tx_line_data;
-      tx_seen[cycle] = sent;
+      sent  = vif.tx_line_data;
 
       // Count flips against the reference sequence
       if (prbs_start >= 0 && cycle >= prbs_start) begin
@@ -106,30 +96,6 @@ module tb_top_rx;
         if (flips != 0) prbs_flip_cycles.push_back(cycle);
         prbs_flips += flips;
       end
-
-      if (random_source) begin
-        vif.rx_line_data = line_random.word();
-      end else begin
-        // Damage every marker with a burst
-        if (sent[OH_MARKER_W-1:0] == MARKER) begin
-          marker_cycles.push_back(cycle);
-          if (marker_flips > 0) begin
-            int first;
-            first = channel.random.below(OH_MARKER_W - marker_flips + 1);
-            for (int i = 0; i < marker_flips; i++) sent[first+i] ^= 1'b1;
-          end
-        end
-
-        // Add random bit errors
-        while (channel.next_error < channel.sent_bits + LINE_W) begin
-          sent[int'(channel.next_error-channel.sent_bits)] ^= 1'b1;
-          channel.errors++;
-          channel.next_error += channel.draw_gap();
-        end
-        channel.sent_bits += LINE_W;
-        vif.rx_line_data = channel.receive(sent);
-      end
-      rx_sent[cycle] = vif.rx_line_data;
       if (vif.rst_n === 1'b1 && env != null && env.ctrl[CTRL_RX_SRST]) begin
         rx_srst_cycles++;
         if (vif.m_client_tvalid !== 1'b0) m_client_in_srst++;
@@ -138,12 +104,11 @@ module tb_top_rx;
   endtask
 
   function automatic void set_error_ratio(real ratio);
-    channel.ratio = ratio;
-    channel.next_error = channel.sent_bits + channel.draw_gap() - 1;
+    line.set_error_ratio(ratio);
   endfunction
 
   function automatic int first_marker_from(int cycle);
-    foreach (marker_cycles[i]) if (marker_cycles[i] >= cycle) return marker_cycles[i];
+    foreach (line.marker_cycles[i]) if (line.marker_cycles[i] >= cycle) return line.marker_cycles[i];
     return -1;
   endfunction
 
@@ -405,7 +370,7 @@ module tb_top_rx;
     bit left_hunt;
     rx_reset(1'b1);
     env.apb.write(REG_ALIGN_CFG, strict_cfg);
-    marker_flips = flips;
+    line.marker_flips = flips;
     rx_reset(1'b0);
     env.report.note($sformatf("ALIGN_CFG 0x%08h with %0d errors in every marker", strict_cfg, flips
                     ));
@@ -437,7 +402,7 @@ module tb_top_rx;
 
     // A limit above eight counts as eight
     hunt_then_raise(32'h0004_0207, 32'h0004_020F, 8);
-    marker_flips = 0;
+    line.marker_flips = 0;
   endtask
 
   // PRBS31 checker against inserted line errors
@@ -541,7 +506,7 @@ module tb_top_rx;
     count = 0;
     first_bad = -1;
     for (int c = first; c <= last; c++) begin
-      if (!tx_seen.exists(c) || !rx_sent.exists(c - 2) || tx_seen[c] !== rx_sent[c-2]) begin
+      if (!line.tx_seen.exists(c) || !line.rx_sent.exists(c - 2) || line.tx_seen[c] !== line.rx_sent[c-2]) begin
         if (first_bad < 0) first_bad = c;
         count++;
       end
@@ -559,7 +524,8 @@ module tb_top_rx;
     int off_boundary;
     int first_bad;
     int bad;
-    random_source = 1'b1;
+    line.random_source = 1'b1;
+    line.keep_words = 1'b1;
     env.client.enabled = 1'b1;
     env.tx_start(CHAN_1X400);
 
@@ -572,7 +538,7 @@ module tb_top_rx;
     env.report.check(
         bad == 0, $sformatf(
         "loopback from cycle %0d: %0d cycles differ, first at %0d", boundary, bad, first_bad));
-    env.report.check(tx_seen[boundary-1] !== rx_sent[boundary-3], $sformatf(
+    env.report.check(line.tx_seen[boundary-1] !== line.rx_sent[boundary-3], $sformatf(
                      "cycle %0d: loopback already on before word 0 at %0d", boundary - 1, boundary
                      ));
     env.report.note($sformatf("loopback checked from cycle %0d to %0d", boundary, vif.cycle - 1));
@@ -589,7 +555,7 @@ module tb_top_rx;
                      first_bad
                      ));
     env.report.check(
-        tx_seen[off_boundary][OH_MARKER_W-1:0] == MARKER, $sformatf(
+        line.tx_seen[off_boundary][OH_MARKER_W-1:0] == MARKER, $sformatf(
         "cycle %0d: no marker on tx_line_data after loopback was switched off", off_boundary));
 
     // Loopback keeps running through a transmit soft reset
@@ -715,33 +681,435 @@ module tb_top_rx;
     env.report.check(env.log.reset_port_errors == 0, "handshake signal high during rst_n");
   endtask
 
+  // Channels that carry words under a channelization
+  function automatic void set_dests(int chan);
+    env.client.dests.delete();
+    for (int c = 0; c < chan_number(2'(chan)); c++) env.client.dests.push_back(CHAN_W'(c));
+  endfunction
+
+  // Apply the traffic and channel settings of a scenario step
+  task automatic apply_scenario(acf_tb_scenario step);
+    env.report.note(step.describe());
+    env.client.random = new(int'(step.client_seed));
+    env.client.valid_percent = step.valid_percent;
+    env.gcc.random = new(int'(step.gcc_seed));
+    env.gcc.valid_percent = step.gcc_valid_percent;
+    env.gcc_sink.random = new(int'(step.sink_seed));
+    env.gcc_sink.ready_percent = step.gcc_ready_percent;
+    set_error_ratio(ratio_of(step.ratio_code));
+  endtask
+
+  // Frames output by the model so far
+  function automatic int frames_out();
+    return rx_env.predictor.frame_ends.size();
+  endfunction
+
+  // Wait until the model has output a number of further frames, with a limit in cycles
+  task automatic wait_output_frames(int count, int limit);
+    int target;
+    int stop;
+    target = frames_out() + count;
+    stop = vif.cycle + limit;
+    while (frames_out() < target && vif.cycle < stop) @(posedge vif.clk);
+    if (frames_out() < target)
+      env.report.check(1'b0, $sformatf(
+                       "cycle %0d: the model output %0d frames, %0d expected", vif.cycle,
+                       frames_out(), target));
+  endtask
+
+  // Wait for a position in the frame now leaving the window
+  task automatic wait_output_phase(int phase);
+    int stop;
+    stop = vif.cycle + 4 * FRAME_WORDS;
+    while (vif.cycle < stop) begin
+      @(negedge vif.clk);
+      if (rx_env.predictor.frame_starts.size() != 0 &&
+          vif.cycle - rx_env.predictor.frame_starts[$] == phase)
+        return;
+    end
+    env.report.check(1'b0, $sformatf("cycle %0d: no output frame to wait in", vif.cycle));
+  endtask
+
+  // Lock the receiver on the transmitter with the first scenario step
+  task automatic start_e2e(acf_tb_scenario step, int w);
+    rx_reset(1'b1);
+    env.apb.write(REG_RX_CFG, 32'(w));
+    env.apb.write(REG_ALIGN_CFG, ALIGN_CFG_RESET);
+    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    line.channel.offset = step.offset;
+    apply_scenario(step);
+    set_dests(step.chan);
+    rx_env.predicting = 1'b1;
+    rx_reset(1'b0);
+    env.client.enabled = 1'b1;
+    env.gcc.enabled = 1'b1;
+    env.tx_start(2'(step.chan));
+    rx_env.read_counters();
+    rx_env.scoreboard.latency_w = w;
+  endtask
+
+  // Place the row bursts of a step in transmit frames still to come
+  function automatic void place_bursts(acf_tb_scenario step);
+    int next_frame;
+    next_frame = line.frame_counter < 0 ? 0 : line.frame_counter;
+    for (int b = 0; b < step.burst_blocks; b++)
+    line.add_row_burst(next_frame + 2 + 2 * b, step.burst_row, step.burst_column, step.burst_length
+                       );
+  endfunction
+
+  // Stop the traffic, let the output run out and compare everything
+  task automatic finish_e2e(bit clean, int tail_frames);
+    logic [31:0] value;
+    int drops;
+    set_error_ratio(0.0);
+    wait_output_frames(tail_frames, (tail_frames + 8) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    env.client.enabled = 1'b0;
+    env.gcc.enabled = 1'b0;
+    env.gcc_sink.ready_percent = 100;
+    drops = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      env.apb.read(REG_TX_DROP + 12'(4 * ch), value);
+      drops += int'(value);
+    end
+    env.wait_cycles(2 * FRAME_WORDS);
+    rx_env.predicting = 1'b0;
+    rx_env.check_ports();
+    rx_env.check_counters();
+    rx_env.check_end_to_end(clean, drops);
+    if (rx_env.scoreboard.gcc_lossy) rx_env.check_gcc_lossy();
+    else rx_env.check_gcc_end_to_end();
+    report_latency();
+    env.report.note($sformatf("%0d line errors, %0d burst bits, scenario coverage %.1f%%",
+                              line.channel.errors, line.burst_bits,
+                              rx_env.scenario.scenario_cg.get_inst_coverage()));
+  endtask
+
+  function automatic void report_latency();
+    acf_tb_rx_pkg::acf_rx_scoreboard board;
+    board = rx_env.scoreboard;
+    env.report.note($sformatf(
+                    "receive latency at the ports %0d..%0d cycles, limit W x 320 + 64 = %0d",
+                    board.latency_low, board.latency_high, 320 * board.latency_w + PORT_LAT_LIMIT));
+    env.report.check(board.latency_high <= 320 * board.latency_w + PORT_LAT_LIMIT, $sformatf(
+                     "receive latency %0d above W x 320 + 64 = %0d", board.latency_high,
+                     320 * board.latency_w + PORT_LAT_LIMIT));
+    if (board.check_latency)
+      env.report.check(board.latency_wrong == 0, $sformatf(
+                       "%0d client words off the steady latency 320 W + %0d + span - spill",
+                       board.latency_wrong, PORT_LAT_BASE));
+  endfunction
+
+  // Clean line through the three channelizations
+  task automatic test_rx_clean(int w);
+    int window;
+    int order[3];
+    window = w;
+    order[0] = w % 3;
+    order[1] = (w + 1) % 3;
+    order[2] = (w + 2) % 3;
+    watchdog_cycles = (3 * 6 + w + 12) * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          chan == order[0];
+          ratio_code == 0;
+          burst_length == 0;
+          gcc_overflow == 0;
+          frames inside {[4 : 5]};
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_e2e(rx_env.scenario, w);
+    rx_env.scoreboard.check_latency = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      if (i > 0) begin
+        if (rx_env.scenario.randomize() with {
+              w == window;
+              chan == order[i];
+              ratio_code == 0;
+              burst_length == 0;
+              gcc_overflow == 0;
+              frames inside {[4 : 5]};
+            } == 0)
+          env.abort("scenario constraints failed");
+        apply_scenario(rx_env.scenario);
+        set_dests(rx_env.scenario.chan);
+        env.apb.write(REG_TX_CFG, 32'(rx_env.scenario.chan));
+      end
+      env.wait_frames(rx_env.scenario.frames);
+      if (i == 0) wait_output_frames(1, (w + 6) * FRAME_WORDS);
+      wait_output_phase(150);
+      rx_env.read_counters();
+    end
+    finish_e2e(1'b1, 2);
+    env.report.check(rx_env.predictor.uncorr_frames == 0 && rx_env.predictor.corrected_bits == 0,
+                     "the model corrected bits on a clean line");
+  endtask
+
+  // Random errors at one ratio
+  task automatic test_rx_ratio(int code, int w);
+    int window;
+    int mode;
+    window = w;
+    watchdog_cycles = (12 + w + 12) * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          ratio_code == code;
+          burst_length == 0;
+          gcc_overflow == 0;
+          frames inside {[5 : 6]};
+        } == 0)
+      env.abort("scenario constraints failed");
+    mode = rx_env.scenario.chan;
+    start_e2e(rx_env.scenario, w);
+    rx_env.scoreboard.check_latency = 1'b1;
+    env.wait_frames(2);
+    wait_output_frames(1, (w + 6) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          ratio_code == code;
+          burst_length == 0;
+          gcc_overflow == 0;
+          chan == mode;
+        } == 0)
+      env.abort("scenario constraints failed");
+    apply_scenario(rx_env.scenario);
+    wait_output_frames(rx_env.scenario.frames, (rx_env.scenario.frames + 2) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    finish_e2e(1'b0, 1);
+  endtask
+
+  // Row bursts in every other block
+  task automatic test_rx_burst(int length, int w);
+    int window;
+    window = w;
+    watchdog_cycles = (14 + w + 12) * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          burst_length == length;
+          burst_blocks == 3;
+          gcc_overflow == 0;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_e2e(rx_env.scenario, w);
+    rx_env.scoreboard.check_latency = 1'b1;
+    place_bursts(rx_env.scenario);
+    wait_output_frames(2, (w + 8) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    wait_output_frames(6, 8 * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    finish_e2e(1'b1, 1);
+    env.report.check(line.burst_bits == 3 * length, $sformatf(
+                     "%0d burst bits sent, expected %0d", line.burst_bits, 3 * length));
+    env.report.check(rx_env.predictor.uncorr_frames == 0 && rx_env.predictor.deferred.size() == 0,
+                     "the model left a burst uncorrected or deferred a lane");
+  endtask
+
+  // Lock, loss of frame and re-lock, and a receive reset, at an error ratio
+  task automatic test_rx_relock(int code);
+    int w;
+    int window;
+    w = 3;
+    window = w;
+    watchdog_cycles = 60 * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          ratio_code == code;
+          burst_length == 0;
+          gcc_overflow == 0;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_e2e(rx_env.scenario, w);
+    rx_env.scoreboard.check_latency = 1'b1;
+    wait_output_frames(3, (w + 8) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+
+    // Move the offset so that the aligner loses the frame
+    env.wait_phase(150);
+    line.channel.offset = (line.channel.offset + 1 + line_random.below(LINE_W - 1)) % LINE_W;
+    env.report.note($sformatf("offset moved to %0d in cycle %0d", line.channel.offset, vif.cycle));
+    env.wait_frames(6);
+    wait_output_frames(3, (w + 8) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+
+    // Receive soft reset in the middle of an output frame
+    wait_output_phase(100 + line_random.below(100));
+    rx_reset(1'b1);
+    env.wait_cycles(50 + line_random.below(FRAME_WORDS));
+    rx_reset(1'b0);
+    env.report.note($sformatf("RX_SRST released in cycle %0d", vif.cycle));
+    env.wait_frames(2);
+    wait_output_frames(3, (w + 8) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    finish_e2e(1'b0, 1);
+    check_first_frames();
+  endtask
+
+  // The first frame delivered after each lock is the block after the primer
+  function automatic void check_first_frames();
+    longint syncs[$];
+    int locks;
+    syncs = rx_env.predictor.aligner.sync_cycles;
+    locks = 0;
+    foreach (syncs[i]) begin
+      int primer;
+      int first;
+      primer = -1;
+      foreach (line.frame_start[counter]) if (line.frame_start[counter] == syncs[i]) primer = counter;
+      first = -1;
+      if (i < rx_env.scoreboard.first_frames.size()) first = rx_env.scoreboard.first_frames[i];
+      env.report.check(primer >= 0 && first == primer + 1, $sformatf(
+                       "lock %0d: sync on frame %0d, first frame on m_client %0d", i + 1, primer,
+                       first));
+      env.report.note($sformatf("lock %0d: sync on frame %0d in cycle %0d, first delivered frame %0d",
+                                i + 1, primer, syncs[i], first));
+      locks++;
+    end
+    env.report.check(locks >= 3, $sformatf("%0d locks, expected 3", locks));
+  endfunction
+
+  // GCC end to end with backpressure, then with overflow
+  task automatic test_rx_gcc();
+    int w;
+    int window;
+    int mode;
+    w = 2;
+    window = w;
+    watchdog_cycles = 40 * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          ratio_code == 1;
+          burst_length == 0;
+          gcc_overflow == 0;
+          gcc_valid_percent >= 70;
+          gcc_ready_percent <= 95;
+        } == 0)
+      env.abort("scenario constraints failed");
+    mode = rx_env.scenario.chan;
+    start_e2e(rx_env.scenario, w);
+    rx_env.scoreboard.check_latency = 1'b1;
+    wait_output_frames(6, (w + 10) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          ratio_code == 1;
+          burst_length == 0;
+          gcc_overflow == 1;
+          chan == mode;
+        } == 0)
+      env.abort("scenario constraints failed");
+    apply_scenario(rx_env.scenario);
+    rx_env.scoreboard.gcc_lossy = 1'b1;
+    rx_env.gcc_drops_allowed = 1'b1;
+    wait_output_frames(8, 10 * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    finish_e2e(1'b0, 1);
+  endtask
+
+  // W from 6 to 2 in mid-stream
+  task automatic test_rx_w_change();
+    int frames;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 80;
+    watchdog_cycles = (frames + 24) * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == 6;
+          ratio_code inside {[0 : 1]};
+          burst_length == 0;
+          gcc_overflow == 0;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_e2e(rx_env.scenario, 6);
+    wait_output_frames(3, 14 * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    env.apb.write(REG_RX_CFG, 32'd2);
+    env.report.note($sformatf("W changed to 2 in cycle %0d", vif.cycle));
+    for (int f = 0; f < frames; f += 20) begin
+      wait_output_frames(20, 24 * FRAME_WORDS);
+      wait_output_phase(150);
+      rx_env.read_counters();
+      env.report.note($sformatf("%0d frames after the change, latency so far %0d..%0d",
+                                f + 20, rx_env.scoreboard.latency_low,
+                                rx_env.scoreboard.latency_high));
+    end
+    finish_e2e(1'b1, 2);
+    env.report.check(rx_env.predictor.model.core.catchup_frames == 72, $sformatf(
+                     "the model caught up in %0d frames, expected 72",
+                     rx_env.predictor.model.core.catchup_frames));
+  endtask
+
+  // Parse a test name of the form rx_ratio_<r>_w<W> or rx_burst_<L>_w<W>
+  function automatic int name_w(string name);
+    return name.getc(name.len() - 1) - "0";
+  endfunction
+
+  function automatic int name_ratio(string name);
+    if (name.substr(9, 12) == "1e-4") return 1;
+    if (name.substr(9, 12) == "1e-3") return 2;
+    if (name.substr(9, 12) == "2e-3") return 3;
+    return -1;
+  endfunction
+
+  function automatic int name_burst(string name);
+    string field;
+    int value;
+    field = name.substr(9, name.len() - 4);
+    value = field.atoi();
+    return value;
+  endfunction
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rx_lock_offsets";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_top_rx %s: seed %0d", test_name, seed);
-    channel = new(seed, 0, 0.0);
-    line_random = new(seed * 4 + 7);
-    random_source = 1'b0;
-    marker_flips = 0;
     prbs_start = -1;
     prbs_flips = 0;
     rx_srst_cycles = 0;
     m_client_in_srst = 0;
+    watchdog_cycles = WATCHDOG_CYCLES;
     env = new(vif, seed, test_name);
+    rx_env = new(env, seed, test_name);
+    line = rx_env.line;
+    channel = line.channel;
+    line_random = line.random;
+    rx_env.start();
     fork
-      run_line();
+      watch_line();
     join_none
     env.start();
 
-    case (test_name)
-      "rx_lock_offsets": test_rx_lock_offsets();
-      "rx_lof_relock": test_rx_lof_relock();
-      "rx_limit_hunt": test_rx_limit_hunt();
-      "rx_prbs": test_rx_prbs();
-      "rx_line_loopback": test_rx_line_loopback();
-      "rx_srst": test_rx_srst();
-      default: $fatal(1, "tb_top_rx: unknown test %s", test_name);
-    endcase
+    if (test_name.len() > 9 && test_name.substr(0, 8) == "rx_clean_") begin
+      test_rx_clean(name_w(test_name));
+    end else if (test_name.len() > 9 && test_name.substr(0, 8) == "rx_ratio_") begin
+      if (name_ratio(test_name) < 0) $fatal(1, "tb_top_rx: unknown test %s", test_name);
+      test_rx_ratio(name_ratio(test_name), name_w(test_name));
+    end else if (test_name.len() > 9 && test_name.substr(0, 8) == "rx_burst_") begin
+      test_rx_burst(name_burst(test_name), name_w(test_name));
+    end else begin
+      case (test_name)
+        "rx_lock_offsets": test_rx_lock_offsets();
+        "rx_lof_relock": test_rx_lof_relock();
+        "rx_limit_hunt": test_rx_limit_hunt();
+        "rx_prbs": test_rx_prbs();
+        "rx_line_loopback": test_rx_line_loopback();
+        "rx_srst": test_rx_srst();
+        "rx_relock_1e-3": test_rx_relock(2);
+        "rx_relock_2e-3": test_rx_relock(3);
+        "rx_gcc_e2e": test_rx_gcc();
+        "rx_w_change_6_2": test_rx_w_change();
+        default: $fatal(1, "tb_top_rx: unknown test %s", test_name);
+      endcase
+    end
 
     $display("tb_top_rx: %0d passed, %0d failed", env.report.passed, env.report.failed);
     if (env.report.failed != 0 || env.report.passed == 0)
@@ -752,9 +1120,9 @@ module tb_top_rx;
   // Stop a hung test
   initial begin
     wait (env != null);
-    repeat (WATCHDOG_CYCLES) @(posedge vif.clk);
+    wait (vif.cycle >= watchdog_cycles);
     $display("tb_top_rx: %0d passed, %0d failed", env.report.passed, env.report.failed + 1);
-    $fatal(1, "tb_top_rx %s: watchdog expired after %0d cycles", test_name, WATCHDOG_CYCLES);
+    $fatal(1, "tb_top_rx %s: watchdog expired after %0d cycles", test_name, watchdog_cycles);
   end
 
 endmodule

@@ -1,0 +1,1071 @@
+// Top-level receive environment
+
+package acf_tb_rx_pkg;
+
+  timeunit 1ns; timeprecision 10ps;
+
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+  import acf_model_pkg::*;
+  import acf_rx_model_pkg::*;
+  import acf_tb_pkg::*;
+
+  // Receive registers
+  localparam logic [11:0] REG_CORR_ZEROS = 12'h034;
+  localparam logic [11:0] REG_UNCORR = 12'h038;
+  localparam logic [11:0] REG_DEFERRED = 12'h03C;
+  localparam logic [11:0] REG_LOF_EVENTS = 12'h044;
+  localparam logic [11:0] REG_GCC_DROP = 12'h048;
+  localparam logic [11:0] REG_BEI_ACC = 12'h04C;
+  localparam int CTRL_RX_SRST = 1;
+  localparam int LINE_PRBS_CHK = 1;
+  localparam int STATUS_IN_FRAME = 2;
+  localparam int STATUS_LOF = 3;
+  localparam logic [31:0] ALIGN_CFG_RESET = 32'h0004_0208;
+
+  // Deframer and client adapter, two cycles each
+  localparam int BACK_END_LAT = 4;
+  localparam int PORT_LAT_BASE = 46 + ALIGN_LAT + int'(GEN_LAT) + BACK_END_LAT;
+  localparam int PORT_LAT_LIMIT = 64;
+  localparam int MARKER_GOOD_CHUNKS = 8;
+  localparam int RX_RING = 8;
+  localparam int COUNTER_DELAY_MAX = 32;
+  localparam int NO_DELAY = -1000;
+  localparam int REPORT_LIMIT = 8;
+
+  // Error ratio by scenario code
+  function automatic real ratio_of(int code);
+    case (code)
+      1: return 1.0e-4;
+      2: return 1.0e-3;
+      3: return 2.0e-3;
+      default: return 0.0;
+    endcase
+  endfunction
+
+  function automatic int w_of(logic [31:0] rx_cfg);
+    int w;
+    w = int'(rx_cfg[2:0]);
+    if (w < int'(W_MIN)) return int'(W_MIN);
+    if (w > int'(W_MAX)) return int'(W_MAX);
+    return w;
+  endfunction
+
+  // Line bit of an information bit of a row pair
+  function automatic int line_bit_of(int info_bit);
+    return info_bit < int'(ROW_INFO_W) ? info_bit : int'(ROW_W) + info_bit - int'(ROW_INFO_W);
+  endfunction
+
+  // Receive latency of a slot at the ports in steady state
+  function automatic int port_latency(int w, int slot, int offset);
+    int first;
+    int last;
+    int spill;
+    first = OH_BITS + CLIENT_W * slot;
+    last  = first + CLIENT_W - 1;
+    spill = (offset + line_bit_of(first % int'(INFO_W))) / int'(LINE_W);
+    return 320 * w + PORT_LAT_BASE + (last / int'(INFO_W) - first / int'(INFO_W)) - spill;
+  endfunction
+
+  typedef struct {
+    int frame_counter;
+    int row;
+    int column;
+    int length;
+  } row_burst_t;
+
+  typedef struct {
+    longint cycle;
+    longint amount;
+  } count_step_t;
+
+  typedef struct {
+    longint cycle;
+    logic [7:0] data;
+    int group;
+  } gcc_expect_t;
+
+  // Scenario of one step of an end-to-end run
+  class acf_tb_scenario;
+    rand int w;
+    rand int chan;
+    rand int ratio_code;
+    rand int burst_length;
+    rand int burst_row;
+    rand int burst_column;
+    rand int burst_blocks;
+    rand int offset;
+    rand int valid_percent;
+    rand int gcc_valid_percent;
+    rand int gcc_ready_percent;
+    rand bit gcc_overflow;
+    rand int frames;
+    int step;
+    acf_tb_random payload;
+    logic [31:0] client_seed;
+    logic [31:0] gcc_seed;
+    logic [31:0] sink_seed;
+
+    constraint c_window {w inside {[W_MIN : W_MAX]};}
+    constraint c_chan {chan inside {CHAN_1X400, CHAN_2X200, CHAN_4X100};}
+    constraint c_ratio {
+      ratio_code inside {[0 : 3]};
+      ratio_code dist {
+        0 := 2,
+        [1 : 3] := 3
+      };
+    }
+    constraint c_burst {
+      burst_length inside {0, 16, 96, 640};
+      burst_row inside {[0 : ROW_W - 1]};
+      burst_column inside {[0 : ROW_W - 1]};
+      burst_column + burst_length <= ROW_W;
+      burst_blocks inside {[0 : 3]};
+      (burst_length == 0) -> burst_blocks == 0;
+      (burst_length != 0) -> burst_blocks != 0;
+      (burst_length != 0) -> ratio_code == 0;
+    }
+    constraint c_offset {offset inside {[0 : LINE_W - 1]};}
+    constraint c_gaps {valid_percent inside {[60 : 100]};}
+    constraint c_gcc {
+      gcc_valid_percent inside {[0 : 100]};
+      gcc_ready_percent inside {[10 : 100]};
+      !gcc_overflow -> gcc_ready_percent >= ((gcc_valid_percent < 80) ? gcc_valid_percent : 80) + 12;
+      gcc_overflow -> gcc_ready_percent + 30 <= gcc_valid_percent;
+      soft gcc_overflow == 0;
+    }
+    constraint c_frames {frames inside {[3 : 6]};}
+
+    covergroup scenario_cg;
+      coverpoint w {bins window[] = {[2 : 6]};}
+      coverpoint chan {bins mode[] = {[0 : 2]};}
+      coverpoint ratio_code {bins ratio[] = {[0 : 3]};}
+      coverpoint burst_length {bins length[] = {0, 16, 96, 640};}
+      coverpoint gcc_overflow;
+      coverpoint valid_percent {
+        bins gappy = {[60 : 89]}; bins dense = {[90 : 99]}; bins full = {100};
+      }
+      coverpoint gcc_ready_percent {
+        bins slow = {[10 : 49]}; bins middle = {[50 : 89]}; bins fast = {[90 : 100]};
+      }
+      window_ratio: cross w, ratio_code;
+      window_burst: cross w, burst_length;
+    endgroup
+
+    function new(int seed);
+      payload = new(seed * 13 + 5);
+      step = 0;
+      scenario_cg = new();
+      this.srandom(seed);
+    endfunction
+
+    // Draw the payload seeds of the step
+    function void post_randomize();
+      client_seed = payload.next();
+      gcc_seed = payload.next();
+      sink_seed = payload.next();
+      step++;
+      scenario_cg.sample();
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "step %0d: W %0d, chan %0d, ratio %.0e, burst %0d x %0d at row %0d column %0d, offset %0d, tvalid %0d%%, GCC %0d%% in %0d%% out",
+          step, w, chan, ratio_of(ratio_code), burst_blocks, burst_length, burst_row,
+          burst_column, offset, valid_percent, gcc_valid_percent, gcc_ready_percent);
+    endfunction
+  endclass
+
+  // Port-level line loopback through the channel model
+  class acf_line_channel;
+    tb_vif_t vif;
+    acf_channel channel;
+    acf_tb_random random;
+    acf_tx_model tx;
+    bit random_source;
+    bit keep_words;
+    int marker_flips;
+    int marker_cycles[$];
+    line_t tx_seen[int];
+    line_t rx_sent[int];
+    line_t rx_ring[RX_RING];
+    row_burst_t bursts[$];
+    int burst_bits;
+    int frame_counter;
+    int frame_word;
+    int frame_start[int];
+    int frame_offset[int];
+
+    function new(tb_vif_t vif_in, acf_tx_model tx_model, int seed);
+      vif = vif_in;
+      tx = tx_model;
+      channel = new(seed, 0, 0.0);
+      random = new(seed * 4 + 7);
+      random_source = 1'b0;
+      keep_words = 1'b0;
+      marker_flips = 0;
+      burst_bits = 0;
+      frame_counter = -1;
+      frame_word = 0;
+    endfunction
+
+    function void set_error_ratio(real ratio);
+      channel.ratio = ratio;
+      channel.next_error = channel.sent_bits + channel.draw_gap() - 1;
+    endfunction
+
+    function void add_row_burst(int counter, int row, int column, int length);
+      bursts.push_back('{frame_counter: counter, row: row, column: column, length: length});
+    endfunction
+
+    // Follow the transmit frames by their markers
+    function void track_frame(line_t sent, int cycle);
+      if (sent[OH_MARKER_W-1:0] == MARKER) begin
+        logic [OH_FC_W-1:0] counter;
+        counter = sent[OH_FC_LSB+:OH_FC_W] ^ tx.scramble_mask[0][OH_FC_LSB+:OH_FC_W];
+        frame_counter = int'(counter);
+        frame_word = 0;
+        frame_start[frame_counter] = cycle;
+        frame_offset[frame_counter] = channel.offset;
+        marker_cycles.push_back(cycle);
+      end else if (frame_counter >= 0) begin
+        frame_word++;
+        if (frame_word >= FRAME_WORDS) frame_counter = -1;
+      end
+    endfunction
+
+    // Flip the bursts that fall on this word
+    function line_t apply_bursts(line_t sent);
+      if (frame_counter < 0) return sent;
+      foreach (bursts[i]) begin
+        int base;
+        if (bursts[i].frame_counter != frame_counter || bursts[i].row / 2 != frame_word) continue;
+        base = int'(ROW_W) * (bursts[i].row % 2);
+        for (int c = bursts[i].column; c < bursts[i].column + bursts[i].length && c < ROW_W; c++) begin
+          sent[base+c] ^= 1'b1;
+          burst_bits++;
+        end
+      end
+      return sent;
+    endfunction
+
+    task run();
+      forever begin
+        line_t sent;
+        line_t received;
+        int cycle;
+        @(negedge vif.clk);
+        cycle = vif.cycle;
+        sent  = vif.tx_line_data;
+        if (keep_words) tx_seen[cycle] = sent;
+        track_frame(sent, cycle);
+        if (random_source) begin
+          received = random.word();
+        end else begin
+          // Damage every marker with a burst
+          if (marker_flips > 0 && sent[OH_MARKER_W-1:0] == MARKER) begin
+            int first;
+            first = channel.random.below(OH_MARKER_W - marker_flips + 1);
+            for (int i = 0; i < marker_flips; i++) sent[first+i] ^= 1'b1;
+          end
+          sent = apply_bursts(sent);
+
+          // Add random bit errors
+          while (channel.next_error < channel.sent_bits + LINE_W) begin
+            sent[int'(channel.next_error-channel.sent_bits)] ^= 1'b1;
+            channel.errors++;
+            channel.next_error += channel.draw_gap();
+          end
+          channel.sent_bits += LINE_W;
+          received = channel.receive(sent);
+        end
+        vif.rx_line_data = received;
+        rx_ring[cycle%RX_RING] = received;
+        if (keep_words) rx_sent[cycle] = received;
+      end
+    endtask
+
+    function line_t rx_at(longint cycle);
+      return rx_ring[cycle%RX_RING];
+    endfunction
+  endclass
+
+  // Frame aligner as the interface specification gives it
+  class acf_align_model;
+    align_state_e state;
+    int offset;
+    longint next_marker;
+    int good;
+    int bad;
+    int limit;
+    int n_lock;
+    int n_loss;
+    longint block_start[$];
+    bit block_primer[$];
+    count_step_t lof_events[$];
+    longint sync_cycles[$];
+
+    function new();
+      restart();
+    endfunction
+
+    function void restart();
+      state = ALIGN_HUNT;
+      block_start.delete();
+      block_primer.delete();
+      good = 0;
+      bad = 0;
+    endfunction
+
+    function void configure(logic [31:0] align_cfg);
+      limit  = int'(align_cfg[3:0]) > 8 ? 8 : int'(align_cfg[3:0]);
+      n_lock = int'(align_cfg[11:8]) < 2 ? 2 : int'(align_cfg[11:8]);
+      n_loss = int'(align_cfg[19:16]) == 0 ? 1 : int'(align_cfg[19:16]);
+    endfunction
+
+    function bit in_frame();
+      return state == ALIGN_SYNC || state == ALIGN_LOSS;
+    endfunction
+
+    static function logic [OH_MARKER_W-1:0] candidate(line_t first, line_t second, int at);
+      logic [2*LINE_W-1:0] joined;
+      joined = {second, first};
+      return joined[at+:OH_MARKER_W];
+    endfunction
+
+    // Lowest offset with enough exact chunks, checked against the limit
+    function int search(line_t first, line_t second);
+      for (int at = 0; at < LINE_W; at++) begin
+        logic [OH_MARKER_W-1:0] value;
+        int exact;
+        value = candidate(first, second, at) ^ MARKER;
+        exact = 0;
+        for (int k = 0; k < MARKER_CHUNKS; k++) if (value[MARKER_CHUNK_W*k+:MARKER_CHUNK_W] == '0) exact++;
+        if (exact < MARKER_GOOD_CHUNKS) continue;
+        return $countones(value) <= limit ? at : -1;
+      end
+      return -1;
+    endfunction
+
+    function void open_block(longint first, bit primer);
+      block_start.push_back(first);
+      block_primer.push_back(primer);
+    endfunction
+
+    function void leave_frame(longint cycle);
+      state = ALIGN_HUNT;
+      lof_events.push_back('{cycle: cycle, amount: 1});
+    endfunction
+
+    // Judge the marker of the word before this cycle, then give the aligned pair
+    function void step(longint cycle, acf_line_channel line, bit srst, output line_word_t pair,
+                       output bit primer);
+      line_t older;
+      line_t newer;
+      pair = '0;
+      primer = 1'b0;
+      if (srst) begin
+        restart();
+        return;
+      end
+      older = line.rx_at(cycle - 1);
+      newer = line.rx_at(cycle);
+      if (state == ALIGN_HUNT) begin
+        int found;
+        found = search(older, newer);
+        if (found >= 0) begin
+          offset = found;
+          good = 1;
+          state = ALIGN_PRESYNC;
+          next_marker = cycle - 1 + FRAME_WORDS;
+        end
+      end else if (cycle - 1 == next_marker) begin
+        bit hit;
+        hit = $countones(candidate(older, newer, offset) ^ MARKER) <= limit;
+        next_marker += FRAME_WORDS;
+        case (state)
+          ALIGN_PRESYNC: begin
+            if (!hit) begin
+              state = ALIGN_HUNT;
+            end else begin
+              good++;
+              if (good >= n_lock) begin
+                state = ALIGN_SYNC;
+                sync_cycles.push_back(cycle - 1);
+                open_block(cycle - 1, 1'b1);
+              end
+            end
+          end
+          ALIGN_SYNC: begin
+            if (hit) begin
+              open_block(cycle - 1, 1'b0);
+            end else if (n_loss == 1) begin
+              leave_frame(cycle - 1);
+            end else begin
+              state = ALIGN_LOSS;
+              bad = 1;
+              open_block(cycle - 1, 1'b0);
+            end
+          end
+          default: begin
+            if (hit) begin
+              state = ALIGN_SYNC;
+              open_block(cycle - 1, 1'b0);
+            end else begin
+              bad++;
+              if (bad >= n_loss) leave_frame(cycle - 1);
+              else open_block(cycle - 1, 1'b0);
+            end
+          end
+        endcase
+      end
+
+      // Row pair of the open block
+      while (block_start.size() != 0 && cycle - ALIGN_LAT >= block_start[0] + FRAME_WORDS) begin
+        void'(block_start.pop_front());
+        void'(block_primer.pop_front());
+      end
+      if (block_start.size() != 0 && cycle - ALIGN_LAT >= block_start[0]) begin
+        longint k;
+        k = cycle - ALIGN_LAT - block_start[0];
+        pair.valid = 1'b1;
+        pair.sof = k == 0;
+        pair.word = WORD_IDX_W'(k);
+        pair.data = pair_data(line.rx_at(cycle - ALIGN_LAT), line.rx_at(cycle - ALIGN_LAT + 1));
+        primer = block_primer[0];
+      end
+    endfunction
+
+    function line_t pair_data(line_t first, line_t second);
+      logic [2*LINE_W-1:0] joined;
+      joined = {second, first} >> offset;
+      return joined[LINE_W-1:0];
+    endfunction
+  endclass
+
+  // Receive model fed from the line, cycle by cycle
+  class acf_rx_predictor;
+    acf_rx_model model;
+    acf_align_model aligner;
+    acf_tb_report report;
+    logic [31:0] rx_shadow;
+    logic [31:0] align_shadow;
+    bit started;
+    client_record_t clients[$];
+    client_record_t history[$];
+    bit keep_history;
+    gcc_expect_t gcc[$];
+    logic [7:0] gcc_all[$];
+    int gcc_groups;
+    int open_group;
+    count_step_t corr_ones[$];
+    count_step_t corr_zeros[$];
+    count_step_t uncorr[$];
+    count_step_t deferred[$];
+    count_step_t frames_out[$];
+    count_step_t bei[$];
+    longint frame_starts[$];
+    longint frame_ends[$];
+    longint uncorr_frames;
+    longint corrected_bits;
+    int highest_w;
+
+    function new(acf_bch code, acf_tx_model tx, acf_tb_report report_in);
+      model = new(code, tx);
+      model.core.keep_records = 0;
+      model.deframer.client_latency = BACK_END_LAT;
+      aligner = new();
+      report = report_in;
+      rx_shadow = 32'd6;
+      align_shadow = ALIGN_CFG_RESET;
+      started = 1'b0;
+      keep_history = 1'b0;
+      gcc_groups = 0;
+      open_group = 0;
+      uncorr_frames = 0;
+      corrected_bits = 0;
+      highest_w = 0;
+    endfunction
+
+    // Expect the GCC bytes of a frame once its GCC words are out of the window
+    function void take_gcc(longint cycle);
+      int count;
+      count = int'(acf_deframer_model::field(model.deframer.info, OH_GCC_CNT_LSB, OH_GCC_CNT_W));
+      if (count > GCC_BYTES_PER_FRAME) count = GCC_BYTES_PER_FRAME;
+      gcc_groups++;
+      open_group = gcc_groups;
+      for (int n = 0; n < count; n++) begin
+        logic [7:0] data;
+        data = 8'(acf_deframer_model::field(model.deframer.info, OH_GCC_LSB + 8 * n, 8));
+        gcc.push_back('{cycle: cycle, data: data, group: gcc_groups});
+        gcc_all.push_back(data);
+      end
+    endfunction
+
+    // Bytes of a frame cut short may or may not be written
+    function void cut_frame();
+      foreach (gcc[i]) if (gcc[i].group == open_group) gcc[i].group = -open_group;
+      open_group = 0;
+    endfunction
+
+    // One receive cycle: shadows, aligner, core, deframer
+    function void step(longint cycle, acf_line_channel line, bit srst, logic [31:0] rx_cfg,
+                       logic [31:0] align_cfg);
+      core_in_t in;
+      core_out_t out;
+      int frames_before;
+      int clients_before;
+      int lock_before;
+      bit gcc_due;
+
+      if (!started) begin
+        model.core.now = cycle;
+        started = 1'b1;
+      end
+      if (srst || !aligner.in_frame()) begin
+        rx_shadow = rx_cfg;
+        align_shadow = align_cfg;
+      end
+      aligner.configure(align_shadow);
+      aligner.step(cycle, line, srst, in.pair, in.primer);
+      in.srst = srst;
+      in.w = w_of(rx_shadow);
+      in.bypass = rx_shadow[3];
+
+      frames_before = model.deframer.frames.size();
+      clients_before = model.deframer.clients.size();
+      lock_before = model.deframer.lock_count;
+      gcc_due = !(model.deframer.in_frame && model.deframer.next_pair >= 2);
+      out = model.step(in);
+      if (model.deframer.lock_count != lock_before && open_group != 0) cut_frame();
+      if (gcc_due && model.deframer.in_frame && model.deframer.next_pair >= 2) take_gcc(cycle);
+      if (out.w_in_use > highest_w) highest_w = out.w_in_use;
+
+      // Receive frame boundary
+      if (out.word.valid && out.word.sof) begin
+        rx_shadow = rx_cfg;
+        align_shadow = align_cfg;
+        frame_starts.push_back(cycle);
+      end
+
+      // Counter steps at the window output
+      if (out.corr_ones != 0) corr_ones.push_back('{cycle: cycle, amount: out.corr_ones});
+      if (out.corr_zeros != 0) corr_zeros.push_back('{cycle: cycle, amount: out.corr_zeros});
+      corrected_bits += out.corr_ones + out.corr_zeros;
+      if (out.deferred != 0) deferred.push_back('{cycle: cycle, amount: out.deferred});
+      if (out.uncorr_valid) begin
+        frames_out.push_back('{cycle: cycle, amount: 1});
+        frame_ends.push_back(cycle);
+        if (out.uncorr_count != 0) begin
+          uncorr.push_back('{cycle: cycle, amount: out.uncorr_count});
+          uncorr_frames++;
+        end
+      end
+
+      // Client words and overhead of finished frames
+      for (int i = clients_before; i < model.deframer.clients.size(); i++) begin
+        clients.push_back(model.deframer.clients[i]);
+        if (keep_history) history.push_back(model.deframer.clients[i]);
+      end
+      model.deframer.clients.delete();
+      for (int i = frames_before; i < model.deframer.frames.size(); i++) begin
+        frame_record_t record;
+        record = model.deframer.frames[i];
+        if (record.bei != 0) bei.push_back('{cycle: cycle, amount: longint'(record.bei)});
+        open_group = 0;
+      end
+    endfunction
+  endclass
+
+  // Receive scoreboards, compared as the ports move
+  class acf_rx_scoreboard;
+    tb_vif_t vif;
+    acf_tb_log log;
+    acf_tb_report report;
+    acf_rx_predictor predictor;
+    acf_line_channel line;
+    string test_name;
+    int seed;
+
+    // m_client
+    int client_matched;
+    int client_wrong;
+    int client_missing;
+    int client_extra;
+    int client_reported;
+    client_beat_t out_beats[$];
+    bit out_user[$];
+    int latency_low;
+    int latency_high;
+    int latency_wrong;
+    int latency_by_slot[int];
+    int latency_w;
+    bit check_latency;
+    int first_frames[$];
+    int last_lock;
+
+    // m_gcc
+    int gcc_beats;
+    int gcc_wrong;
+    int gcc_skipped;
+    int gcc_reported;
+    bit gcc_lossy;
+    logic [7:0] gcc_out[$];
+
+    function new(tb_vif_t vif_in, acf_tb_log log_in, acf_tb_report report_in,
+                 acf_rx_predictor predictor_in, acf_line_channel line_in, string name, int seed_in);
+      vif = vif_in;
+      log = log_in;
+      report = report_in;
+      predictor = predictor_in;
+      line = line_in;
+      test_name = name;
+      seed = seed_in;
+      last_lock = -1;
+      latency_low = 1 << 30;
+      latency_high = 0;
+      check_latency = 1'b0;
+    endfunction
+
+    // Print a short case line for the failure list
+    function void record_failure(longint cycle, string expected, string got);
+      $display("tb_top: case %s seed %0d cycle %0d: expected %s, got %s", test_name, seed, cycle,
+               expected, got);
+    endfunction
+
+    function void client_mismatch(longint cycle, string expected, string got);
+      client_reported++;
+      if (client_reported > REPORT_LIMIT) return;
+      $display("tb_top: FAIL m_client cycle %0d: expected %s, got %s", cycle, expected, got);
+      if (client_reported <= 2) record_failure(cycle, expected, got);
+    endfunction
+
+    static function string word_text(client_t data, int dest, bit user);
+      return $sformatf("word %08h.. tdest %0d tuser %0d", data[31:0], dest, user);
+    endfunction
+
+    // Latency from the first bit on rx_line_data to the word on m_client
+    function void measure(client_record_t expected, int cycle);
+      int counter;
+      int first;
+      int start;
+      int offset;
+      int latency;
+      int rx_cycle;
+      counter = int'(expected.counter);
+      if (!line.frame_start.exists(counter)) return;
+      start = line.frame_start[counter];
+      offset = line.frame_offset[counter];
+      first = OH_BITS + CLIENT_W * expected.slot;
+      rx_cycle = start + first / int'(INFO_W) +
+          (offset + line_bit_of(first % int'(INFO_W))) / int'(LINE_W);
+      latency = cycle - rx_cycle;
+      if (latency < latency_low) latency_low = latency;
+      if (latency > latency_high) latency_high = latency;
+      latency_by_slot[expected.slot] = latency;
+      if (check_latency && latency != port_latency(latency_w, expected.slot, offset)) begin
+        latency_wrong++;
+        if (latency_wrong <= 2)
+          $display("tb_top: FAIL slot %0d of frame %0d: latency %0d, expected %0d", expected.slot,
+                   counter, latency, port_latency(latency_w, expected.slot, offset));
+      end
+    endfunction
+
+    // Compare one cycle of m_client
+    function void sample_client(int cycle, bit valid, client_t data, int dest, bit user);
+      while (predictor.clients.size() != 0 && predictor.clients[0].cycle < cycle) begin
+        client_record_t expected;
+        expected = predictor.clients.pop_front();
+        client_missing++;
+        client_mismatch(expected.cycle, word_text(expected.data, expected.dest, expected.user),
+                        "no word");
+      end
+      if (valid) begin
+        out_beats.push_back('{cycle: cycle, data: data, dest: CHAN_W'(dest)});
+        out_user.push_back(user);
+      end
+      if (predictor.clients.size() != 0 && predictor.clients[0].cycle == cycle) begin
+        client_record_t expected;
+        expected = predictor.clients.pop_front();
+        if (expected.lock != last_lock) begin
+          first_frames.push_back(int'(expected.counter));
+          last_lock = expected.lock;
+        end
+        if (!valid) begin
+          client_missing++;
+          client_mismatch(cycle, word_text(expected.data, expected.dest, expected.user), "no word");
+        end else if (expected.data != data || expected.dest != dest || expected.user != user) begin
+          client_wrong++;
+          client_mismatch(cycle, $sformatf(
+                          "frame %0d slot %0d %s", expected.counter, expected.slot, word_text(
+                          expected.data, expected.dest, expected.user)), $sformatf(
+                          "%s (%0d bits differ)", word_text(data, dest, user), $countones(
+                          expected.data ^ data)));
+        end else begin
+          client_matched++;
+          if (!expected.user) measure(expected, cycle);
+        end
+      end else if (valid) begin
+        client_extra++;
+        client_mismatch(cycle, "no word", word_text(data, dest, user));
+      end
+    endfunction
+
+    // Compare one m_gcc transfer with the bytes of the output frames
+    function void sample_gcc(int cycle, logic [7:0] data);
+      gcc_beats++;
+      gcc_out.push_back(data);
+      if (gcc_lossy) return;
+      // Bytes of a cut frame are optional as a whole
+      while (predictor.gcc.size() != 0 && predictor.gcc[0].group < 0 &&
+             predictor.gcc[0].data != data) begin
+        int group;
+        group = predictor.gcc[0].group;
+        while (predictor.gcc.size() != 0 && predictor.gcc[0].group == group)
+          void'(predictor.gcc.pop_front());
+      end
+      if (predictor.gcc.size() == 0) begin
+        gcc_wrong++;
+        if (gcc_reported++ < REPORT_LIMIT)
+          $display("tb_top: FAIL m_gcc cycle %0d: byte %02h with no frame byte due", cycle, data);
+        return;
+      end
+      if (predictor.gcc[0].data != data) begin
+        gcc_wrong++;
+        if (gcc_reported++ < REPORT_LIMIT) begin
+          $display("tb_top: FAIL m_gcc cycle %0d: expected %02h, got %02h", cycle,
+                   predictor.gcc[0].data, data);
+          if (gcc_reported <= 2)
+            record_failure(cycle, $sformatf("m_gcc %02h", predictor.gcc[0].data), $sformatf(
+                           "m_gcc %02h", data));
+        end
+      end
+      void'(predictor.gcc.pop_front());
+    endfunction
+
+  endclass
+
+  // Receive half of the environment
+  class acf_tb_rx_env;
+    acf_tb_env env;
+    tb_vif_t vif;
+    acf_line_channel line;
+    acf_rx_predictor predictor;
+    acf_rx_scoreboard scoreboard;
+    acf_tb_scenario scenario;
+    bit predicting;
+    bit gcc_drops_allowed;
+    logic [31:0] counter_reads[logic [11:0]][$];
+    int counter_cycles[logic [11:0]][$];
+
+    function new(acf_tb_env env_in, int seed, string name);
+      env = env_in;
+      vif = env.vif;
+      line = new(vif, env.model, seed);
+      predictor = new(env.bch, env.model, env.report);
+      scoreboard = new(vif, env.log, env.report, predictor, line, name, seed);
+      scenario = new(seed);
+      predicting = 1'b0;
+      gcc_drops_allowed = 1'b0;
+    endfunction
+
+    // Register value in force in a cycle, from the completed writes before it
+    function logic [31:0] reg_before(logic [11:0] addr, int cycle);
+      logic [31:0] value;
+      value = reset_value(addr);
+      foreach (env.log.apb[i]) begin
+        apb_access_t access;
+        access = env.log.apb[i];
+        if (access.cycle >= cycle) break;
+        if (access.cycle < env.log.reset_release) continue;
+        if (!access.write || access.slverr || access.addr != addr) continue;
+        value = merge_write(value, access.data, access.strb, write_mask(addr));
+      end
+      return value;
+    endfunction
+
+    task run_predictor();
+      logic [31:0] rx_cfg;
+      logic [31:0] align_cfg;
+      logic [31:0] ctrl;
+      int seen;
+      rx_cfg = reset_value(REG_RX_CFG);
+      align_cfg = ALIGN_CFG_RESET;
+      ctrl = '0;
+      seen = 0;
+      forever begin
+        int cycle;
+        @(negedge vif.clk);
+
+        // Step the cycle before, whose line word is surely on rx_line_data by now
+        cycle = vif.cycle - 1;
+        while (seen < env.log.apb.size() && env.log.apb[seen].cycle < cycle) begin
+          apb_access_t access;
+          access = env.log.apb[seen];
+          seen++;
+          if (!access.write || access.slverr) continue;
+          if (access.addr == REG_RX_CFG)
+            rx_cfg = merge_write(rx_cfg, access.data, access.strb, write_mask(REG_RX_CFG));
+          if (access.addr == REG_ALIGN_CFG)
+            align_cfg = merge_write(align_cfg, access.data, access.strb, write_mask(REG_ALIGN_CFG));
+          if (access.addr == REG_CTRL)
+            ctrl = merge_write(ctrl, access.data, access.strb, write_mask(REG_CTRL));
+        end
+        if (predicting) predictor.step(cycle, line, ctrl[CTRL_RX_SRST], rx_cfg, align_cfg);
+      end
+    endtask
+
+    task run_monitor();
+      forever begin
+        @(posedge vif.clk);
+        if (!predicting) continue;
+        scoreboard.sample_client(vif.cycle, vif.m_client_tvalid === 1'b1, vif.m_client_tdata,
+                                 int'(vif.m_client_tdest), vif.m_client_tuser === 1'b1);
+        if (vif.m_gcc_tvalid === 1'b1 && vif.m_gcc_tready === 1'b1)
+          scoreboard.sample_gcc(vif.cycle, vif.m_gcc_tdata);
+      end
+    endtask
+
+    task start();
+      fork
+        line.run();
+        run_predictor();
+        run_monitor();
+      join_none
+    endtask
+
+    // Read a receive counter and keep the value for the final comparison
+    task read_counter(logic [11:0] addr);
+      logic [31:0] value;
+      env.apb.read(addr, value);
+      counter_reads[addr].push_back(value);
+      counter_cycles[addr].push_back(env.log.apb[$].cycle);
+    endtask
+
+    task read_counters();
+      read_counter(REG_CORR_ONES);
+      read_counter(REG_CORR_ZEROS);
+      read_counter(REG_UNCORR);
+      read_counter(REG_DEFERRED);
+      read_counter(REG_RX_FRAMES);
+      read_counter(REG_BEI_ACC);
+      read_counter(REG_GCC_DROP);
+      read_counter(REG_LOF_EVENTS);
+    endtask
+
+    static function longint sum_between(const ref count_step_t steps[$], input longint after,
+                                        input longint upto);
+      longint total;
+      total = 0;
+      foreach (steps[i]) if (steps[i].cycle > after && steps[i].cycle <= upto) total += steps[i].amount;
+      return total;
+    endfunction
+
+    // Check the reads of one counter against the model with one pipeline delay for all of them
+    function void check_counter(string name, logic [11:0] addr, const ref count_step_t steps[$],
+                                input int delay_min = 0);
+      int found;
+      string values;
+      if (!counter_reads.exists(addr) || counter_reads[addr].size() < 2) begin
+        env.report.check(1'b0, $sformatf("%s read fewer than twice", name));
+        return;
+      end
+      found = NO_DELAY;
+      for (int delay = delay_min; delay <= COUNTER_DELAY_MAX && found == NO_DELAY; delay++) begin
+        bit ok;
+        ok = 1'b1;
+        for (int i = 1; i < counter_reads[addr].size(); i++)
+        ok &= longint'(counter_reads[addr][i]) == sum_between(
+            steps, counter_cycles[addr][i-1] - delay, counter_cycles[addr][i] - delay);
+        if (ok) found = delay;
+      end
+      values = "";
+      for (int i = 1; i < counter_reads[addr].size(); i++)
+      values = {
+        values,
+        $sformatf(
+            " %0d/%0d",
+            sum_between(
+                steps, counter_cycles[addr][i-1], counter_cycles[addr][i]
+            ),
+            counter_reads[addr][i]
+        )
+      };
+      env.report.check(found != NO_DELAY, $sformatf("%s reads differ from the model (model/read):%s", name,
+                                             values));
+      if (found == NO_DELAY) begin
+        scoreboard.record_failure(longint'(counter_cycles[addr][$]), $sformatf(
+                                  "%s model/read%s", name, values), "see the reads");
+      end else begin
+        env.report.note($sformatf("%s matches the model (model/read:%s), counted %0d cycles after the output", name,
+                                  values, found));
+      end
+    endfunction
+
+    function void check_counters();
+      count_step_t gcc_drops[$];
+      check_counter("CORR_ONES", REG_CORR_ONES, predictor.corr_ones);
+      check_counter("CORR_ZEROS", REG_CORR_ZEROS, predictor.corr_zeros);
+      check_counter("UNCORR", REG_UNCORR, predictor.uncorr);
+      check_counter("DEFERRED", REG_DEFERRED, predictor.deferred);
+      check_counter("RX_FRAMES", REG_RX_FRAMES, predictor.frames_out, -FRAME_WORDS);
+      check_counter("BEI_ACC", REG_BEI_ACC, predictor.bei, -FRAME_WORDS);
+      check_counter("LOF_EVENTS", REG_LOF_EVENTS, predictor.aligner.lof_events);
+      if (!gcc_drops_allowed) check_counter("GCC_DROP", REG_GCC_DROP, gcc_drops);
+    endfunction
+
+    // Client words out against client words in, channel by channel
+    function void check_end_to_end(bit clean, int drops_allowed);
+      int in_words[CHANNELS][$];
+      int next[CHANNELS];
+      int skipped;
+      int wrong;
+      int compared;
+      foreach (env.log.client_beats[i]) in_words[env.log.client_beats[i].dest].push_back(i);
+      foreach (next[c]) next[c] = -1;
+      skipped = 0;
+      wrong = 0;
+      compared = 0;
+      foreach (scoreboard.out_beats[i]) begin
+        client_beat_t beat;
+        int chan;
+        beat = scoreboard.out_beats[i];
+        chan = int'(beat.dest);
+        if (beat.data == '0) continue;
+        if (next[chan] >= 0 && next[chan] < in_words[chan].size() &&
+            env.log.client_beats[in_words[chan][next[chan]]].data == beat.data) begin
+          next[chan]++;
+          compared++;
+          continue;
+        end
+        if (scoreboard.out_user[i]) begin
+          if (next[chan] >= 0) next[chan]++;
+          continue;
+        end
+
+        // Find the word further on
+        begin
+          int from;
+          int at;
+          from = next[chan] < 0 ? 0 : next[chan];
+          at = -1;
+          for (int k = from; k < in_words[chan].size(); k++)
+          if (env.log.client_beats[in_words[chan][k]].data == beat.data) begin
+            at = k;
+            break;
+          end
+          if (at < 0) begin
+            wrong++;
+            if (wrong <= 2)
+              $display("tb_top: FAIL m_client word in cycle %0d on channel %0d was never sent",
+                       beat.cycle, chan);
+            continue;
+          end
+          if (next[chan] >= 0) skipped += at - next[chan];
+          next[chan] = at + 1;
+          compared++;
+        end
+      end
+      env.report.check(wrong == 0, $sformatf("%0d client words out were never sent on their channel", wrong));
+      env.report.check(compared > 0, "no client word came out");
+      env.report.check(skipped <= drops_allowed, $sformatf(
+                       "%0d client words lost between the ports, %0d allowed", skipped, drops_allowed));
+      env.report.note($sformatf(
+                      "end to end: %0d client words out found in order on their channel, %0d skipped",
+                      compared, skipped));
+    endfunction
+
+    // Compare the m_gcc stream with s_gcc, independent of the model
+    function void check_gcc_end_to_end();
+      int start;
+      int wrong;
+      if (scoreboard.gcc_out.size() == 0) begin
+        env.report.check(env.log.gcc_beats.size() == 0, "GCC bytes sent but none received");
+        return;
+      end
+      start = -1;
+      for (int i = 0; i < env.log.gcc_beats.size() && start < 0; i++) begin
+        bit same;
+        same = 1'b1;
+        for (int k = 0; k < 8 && k < scoreboard.gcc_out.size() && same; k++)
+        same = i + k < env.log.gcc_beats.size() && env.log.gcc_beats[i+k].data == scoreboard.gcc_out[k];
+        if (same) start = i;
+      end
+      env.report.check(start >= 0, "first received GCC bytes not found in the sent stream");
+      if (start < 0) return;
+      wrong = 0;
+      foreach (scoreboard.gcc_out[k])
+      if (start + k >= env.log.gcc_beats.size() || env.log.gcc_beats[start+k].data != scoreboard.gcc_out[k])
+        wrong++;
+      env.report.check(wrong == 0, $sformatf(
+                       "%0d of %0d received GCC bytes differ from the sent stream from byte %0d",
+                       wrong, scoreboard.gcc_out.size(), start));
+      env.report.note($sformatf("end to end: %0d GCC bytes received in order from sent byte %0d",
+                                scoreboard.gcc_out.size(), start));
+    endfunction
+
+    // Received GCC bytes against the output frames with drops, aligned on runs of bytes
+    function void check_gcc_lossy();
+      logic [7:0] expected[$];
+      logic [7:0] got[$];
+      int at;
+      int missing;
+      int wrong;
+      longint drops;
+      expected = predictor.gcc_all;
+      got = scoreboard.gcc_out;
+      at = 0;
+      missing = 0;
+      wrong = 0;
+      foreach (got[k]) begin
+        int run;
+        int skip;
+        run = got.size() - k < 16 ? got.size() - k : 16;
+        skip = -1;
+        for (int s = 0; at + s + run <= expected.size() && skip < 0; s++) begin
+          bit same;
+          same = 1'b1;
+          for (int n = 0; n < run && same; n++) same = expected[at+s+n] == got[k+n];
+          if (same) skip = s;
+        end
+        if (skip < 0) begin
+          wrong++;
+          continue;
+        end
+        missing += skip;
+        at += skip + 1;
+      end
+      drops = 0;
+      foreach (counter_reads[REG_GCC_DROP][i]) if (i > 0) drops += counter_reads[REG_GCC_DROP][i];
+      env.report.check(wrong == 0, $sformatf("%0d received GCC bytes not in the output frames", wrong));
+      env.report.check(drops > 0 && missing <= drops, $sformatf(
+                       "GCC overflow: %0d bytes missing between received bytes, GCC_DROP counted %0d",
+                       missing, drops));
+      env.report.note($sformatf(
+                      "GCC overflow: %0d bytes received, %0d missing in between, GCC_DROP %0d, %0d not yet received",
+                      got.size(), missing, drops, expected.size() - at));
+    endfunction
+
+    // Close the m_client and m_gcc comparisons
+    function void check_ports();
+      int late;
+      late = 0;
+      foreach (predictor.clients[i]) if (predictor.clients[i].cycle < vif.cycle) late++;
+      scoreboard.client_missing += late;
+      env.report.check(scoreboard.client_matched > 0, "no m_client word matched the model");
+      env.report.check(scoreboard.client_wrong == 0 && scoreboard.client_missing == 0 &&
+                       scoreboard.client_extra == 0, $sformatf(
+                       "m_client: %0d words differ, %0d missing, %0d extra, %0d match the model",
+                       scoreboard.client_wrong, scoreboard.client_missing, scoreboard.client_extra,
+                       scoreboard.client_matched));
+      env.report.check(scoreboard.gcc_wrong == 0, $sformatf(
+                       "m_gcc: %0d of %0d bytes differ from the model", scoreboard.gcc_wrong,
+                       scoreboard.gcc_beats));
+      env.report.note($sformatf(
+                      "m_client: %0d words match the model, m_gcc: %0d bytes, model: %0d frames, %0d corrected bits, %0d uncorrectable frames",
+                      scoreboard.client_matched, scoreboard.gcc_beats, predictor.frame_ends.size(),
+                      predictor.corrected_bits, predictor.uncorr_frames));
+    endfunction
+  endclass
+
+endpackage
