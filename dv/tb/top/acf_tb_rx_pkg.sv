@@ -108,13 +108,7 @@ package acf_tb_rx_pkg;
 
     constraint c_window {w inside {[W_MIN : W_MAX]};}
     constraint c_chan {chan inside {CHAN_1X400, CHAN_2X200, CHAN_4X100};}
-    constraint c_ratio {
-      ratio_code inside {[0 : 3]};
-      ratio_code dist {
-        0 := 2,
-        [1 : 3] := 3
-      };
-    }
+    constraint c_ratio {ratio_code inside {[0 : 3]};}
     constraint c_burst {
       burst_length inside {0, 16, 96, 640};
       burst_row inside {[0 : ROW_W - 1]};
@@ -132,7 +126,6 @@ package acf_tb_rx_pkg;
       gcc_ready_percent inside {[10 : 100]};
       !gcc_overflow -> gcc_ready_percent >= ((gcc_valid_percent < 80) ? gcc_valid_percent : 80) + 12;
       gcc_overflow -> gcc_ready_percent + 30 <= gcc_valid_percent;
-      soft gcc_overflow == 0;
     }
     constraint c_frames {frames inside {[3 : 6]};}
 
