@@ -49,7 +49,8 @@ rtl/core/acf_iter_sched.sv
 rtl/core/acf_set_mem.sv
 rtl/core/acf_lane_read_mux.sv
 rtl/core/acf_gen_buffer.sv
-rtl/core/acf_accept_count.sv
+rtl/core/acf_accept_group.sv
+rtl/core/acf_accept_rank.sv
 rtl/core/acf_accept.sv
 rtl/core/acf_syn_queue.sv
 rtl/core/acf_retire_scan.sv
