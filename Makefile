@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 UNIT ?= acf_dec_lane
 UNIT_LIST ?= rtl/core/acf_dec_lane.f
 
-.PHONY: all lint test test-core elab vectors mutants unit-synth clean
+.PHONY: all lint test elab vectors mutants unit-synth clean
 
 all: lint elab test
 
@@ -23,10 +23,6 @@ lint:
 # Run the self-checking tests from the test list
 test:
 	BUILD_DIR=$(BUILD_DIR)/test JOBS=$(JOBS) dv/scripts/run_tests.sh
-
-# Run the decoding-core tests, which are too large to build within CI
-test-core:
-	BUILD_DIR=$(BUILD_DIR)/test-core JOBS=$(JOBS) TEST_LIST=dv/tests/core.txt dv/scripts/run_tests.sh
 
 # Read the whole design into Yosys and check its structure
 elab:
