@@ -22,27 +22,27 @@ that would fail on the old plan. A test that does not exist yet is marked
      - A 16-bit burst along one row gives 16 column codewords one error each at the same row, so all their crossing updates aim at one queue. With a queue depth of 4, most lanes were deferred and 11 bits stayed wrong at W = 2.
      - Data corruption
      - Queue entries merge per target word, within an issue cycle and with entries already queued. Acceptance counts entries, and flip-map segment banks rotate with the row pair.
-     - Model only: ``rx_model_burst_16``, ``rx_model_burst_96`` and ``rx_model_burst_640`` correct every burst with no deferred lane for W = 2 to 6 when the bursts are in non-adjacent blocks. At W = 2 two bursts in adjacent blocks leave their crossing bit. The RTL comparison is not written
+     - Model only: ``rx_model_burst_16``, ``rx_model_burst_96`` and ``rx_model_burst_640`` correct every burst with no deferred lane for W = 2 to 6 when the bursts are in non-adjacent blocks. At W = 2 two bursts in adjacent blocks leave their crossing bit. At the RTL, ``dec_core_burst_16_w2`` and ``dec_core_burst_640_w6`` match the model in every cycle
    * - DR-2
      - At W = 2 a slot-0 flip into row pair 0 of the outgoing block had its flip-map word read, but its write was pushed one cycle by the output read. The output saw the old word and no queued entry.
      - Data corruption
      - The output merge also forwards a read-modify-write that has read its word and not yet written it.
-     - Not written: a flip-map update placed one and two cycles before its output read at W = 2, compared with the model. The model runs so far never produced the in-flight case
+     - ``window_mem_queues`` and ``window_mem_dense`` place flip-map updates just before the output reads of their block and require reads that forward in-flight and queued entries, checked against a queue model. The directed W = 2 case against the reference model is not written
    * - DR-3
      - A slot-0 flip into the outgoing block has its crossing codeword in set m-W, which the plan had already dropped, so that stored syndrome no longer matched the data.
      - Invariant broken, wrong m_client_tuser
      - Seven set memories. Set m-W retires after slot 0 has drained, is scanned once for the uncorrectable count and m_client_tuser, and is then freed.
-     - Model only: the ``rx_model_ratio_*`` tests check the syndrome invariant over every stored set including the retiring one. The RTL comparison of tuser and the uncorrectable count is not written
+     - Model only: the ``rx_model_ratio_*`` tests check the syndrome invariant over every stored set including the retiring one. At the RTL, ``dec_core_ratio_*`` compare the uncorrectable count and flag with the model in every cycle
    * - DR-4
      - The first block after lock has no previous block, so its row codewords were delivered undecoded, with about 60 errors at 1e-3.
      - Corrupted frame at every lock
      - The first block after sync only primes the column partials and is never output.
-     - ``syn_gen_random`` checks that the primer block writes nothing, and ``rx_model_flush`` that the first delivered frame is the second block after sync in the model. The top-level lock and re-lock at 1e-3 and 2e-3 is not written
+     - ``syn_gen_random`` checks that the primer block writes nothing, and ``rx_model_flush`` that the first delivered frame is the second block after sync in the model. ``dec_core_relock`` checks loss of frame and soft reset in mid-frame and the next lock against the model at the RTL. The top-level ``rx_relock_*`` tests are known failures, see the README
    * - DR-5
      - Raising W during a catch-up needed 2,265 row pairs of a 2,048-row-pair delay line (6 to 5 to 6), and 4 to 2 to 3 left the latency 618 cycles above target.
      - Data loss and duplication
      - One rule for every change of W. At each frame boundary the output pauses below the target latency and catches up above it, so the latency never exceeds the W = 6 figure.
-     - Model only: ``rx_model_wseq_*`` reproduce the table in the architecture document with no row pair lost or repeated. The RTL comparison is not written
+     - Model only: ``rx_model_wseq_*`` reproduce the table in the architecture document with no row pair lost or repeated. At the RTL, ``dec_core_wseq_6-2`` and ``dec_core_wseq_4-2-3`` match the model in every cycle
    * - DR-6
      - In 4x100G with receive FEC bypass at 1e-6, one flipped channelization bit sent a whole frame to channel 0 about twice a second.
      - Data leaks between channels

@@ -25,9 +25,9 @@ overall parity bit.
 |---|---|
 | Transmit path | Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model |
 | Receive front end | Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level |
-| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle. The deframer has directed tests of its own; at the top level they carry only client loopback, see Known issues |
-| Decoding core | Decoder lane checked against the galois vectors and the model. Iteration scheduler, syndrome update path and window memory are written and lint clean but not yet in the top level, see Known issues |
-| Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts |
+| Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset |
+| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. The end-to-end tests through the decoder fail, see Known issues |
+| Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench that reads its offsets and fields from `sw/acf_regs.h` |
 
 ## Documents
 
@@ -61,11 +61,12 @@ before placement, at the slow corner with an ideal clock.
 
 | Figure | Target | Measured | Target of the requirements |
 |---|---|---|---|
+| Receive latency at the ports, line word to client word | `make test` (`rx_clean_w*`, `rx_ratio_*`, `rx_burst_*`) | 320 W + 58 to 320 W + 59 cycles for W = 2 to 6 (698 to 1,979), by the position of the word in the frame, the same with and without errors and bursts | at most W x 320 + 64, identical under any error pattern |
+| Window latency, generator write to window output | `make test` (`dec_core_clean_w*`) | 320 W + 46 cycles for every row pair, RTL and model | |
 | Transmit latency L_TX, constant for every slot | `make test` (`tx_*`) | 10 cycles | at most 32, constant |
 | Aligner lock, all 1,280 offsets | `make test` (`frame_aligner_offsets`) | second marker, at most 332 words after reset release | within 4 frames |
 | Aligner hold at an input error ratio of 1e-2 | `make test` (`frame_aligner_noisy`) | 2,000 frames, 0 bad markers, 0 losses | holds lock |
-| Decoder lane latency | `make test` (`dec_lane_*`) | 7 cycles | fits the 13-cycle slot gap |
-| Window output latency in the model, generator write to output | `make test` (`rx_model_timing`) | 320 W + 46 cycles | with the front end, at most W x 320 + 64 |
+| Decoder lane latency | `make test` (`dec_lane_*`) | 5 cycles | with the request stages and acceptance, fits the 13-cycle slot gap |
 | W sequences 6-2, 6-2-6, 6-5-6, 4-2-3, 2-6-2 in the model | `make test` (`rx_model_wseq_*`) | the table of the architecture document, no row pair lost or repeated | no word lost or repeated |
 
 | Unit | Target | Cells | Flops | Worst slack at 3.0 ns (ps) |
@@ -76,29 +77,44 @@ before placement, at the slow corner with an ideal clock.
 | acf_client_tx | `make unit-synth` | 87,889 | 15,485 | 2,389 |
 | acf_stc_encoder | `make unit-synth` | 315,455 | 48,914 | 2,276 |
 | acf_syn_gen | `make unit-synth` | 319,662 | 46,441 | 2,316 |
-| acf_dec_lane | `make unit-synth` | 20,206 | 534 | 1,821 |
+| acf_frame_aligner | `make unit-synth` | 194,274 | 9,159 | 1,724 |
+| acf_dec_lane, five stages | `make unit-synth` | 19,571 | 387 | 1,680 |
+| acf_fm_bank, one of 80, with its RAM macro (`ACF_ASAP7_MACROS=1`) | `make unit-synth` | 14,418 | 1,467 | 2,199 |
 
-Residual errors in the model after decoding, three frames per case
-(`make test`, `rx_model_ratio_*`):
+The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
+stages. Its slowest stage now holds the inverse table and two
+multiplications.
+
+Decoding in the model after the acceptance was pipelined, three frames per
+case, residual bits and deferred lanes before and after (`make test`,
+`rx_model_ratio_*`). Row bursts of 16, 96 and 640 bits, a 16-row column burst
+and an error at every 1,280th line bit are corrected completely with no
+deferred lane at every W (`rx_model_burst_*`, `rx_model_column_16`,
+`rx_model_period_1280`).
 
 | Input error ratio | W = 2 | W = 3 | W = 4 | W = 5 | W = 6 |
 |---|---|---|---|---|---|
-| 1e-4 | 0 | 0 | 0 | 0 | 0 |
-| 1e-3 | 4 | 0 | 0 | 0 | 0 |
-| 2e-3 | 190 | 48 | 6 | 2 | 0 |
-| 4e-3 | 3,687 | 3,416 | 3,228 | 3,187 | 3,033 |
+| 1e-4, old and new | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 |
+| 1e-3, old | 4 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 |
+| 1e-3, new | 4 / 6 | 0 / 6 | 0 / 6 | 0 / 7 | 0 / 7 |
+| 2e-3, old | 190 / 3 | 48 / 2 | 6 / 2 | 2 / 2 | 0 / 2 |
+| 2e-3, new | 190 / 19 | 48 / 19 | 6 / 26 | 2 / 29 | 0 / 33 |
+| 4e-3, old | 3,687 / 0 | 3,416 / 0 | 3,228 / 0 | 3,187 / 0 | 3,033 / 0 |
+| 4e-3, new | 3,690 / 9 | 3,416 / 9 | 3,229 / 11 | 3,188 / 12 | 3,037 / 13 |
+
+Nearly every new deferral comes from the limit of two groups per syndrome
+queue and cycle.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| The iteration scheduler, syndrome update path and window memory are not instantiated in `acf_top` and have no committed test | They were written this round and passed only throwaway smoke benches. Until they are in, the receive path produces no decoded frame, so `m_client` carries only client loopback, `m_gcc` stays empty, and the receive latency, end-to-end client and GCC tests, tuser and the corrected counts are not measured on the RTL |
-| Design review cases DR-1, DR-2, DR-3, DR-5, SR-3, SR-4 and SR-5 have no RTL test yet | Their rules are in the architecture document and the model, and their tests need the decoding core at the top level. `doc/design_review.rst` marks each one |
-| Receive register writes made while the receiver is in frame do not take effect at the top level | Receive shadows load at output frame starts, and no frame is output until the decoding core is in |
-| The update path's single-cycle acceptance over 208 queues is expected to miss 3.0 ns, and its 128 syndrome queues come to about 1.35 million cells | Found by reasoning and a one-queue synthesis, not yet timed. A split after the lane decisions with forwarding of pending entries is the likely fix and changes the schedule in the architecture document |
-| `acf_frame_aligner` has no synthesis figure | Its synthesis did not finish within 40 minutes on a loaded machine |
+| The 24 end-to-end tests through the decoder (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_w_change_6_2`) fail and are flagged known | In each of them the first frame that the testbench's model delivers after lock (300 client words and its GCC bytes) never leaves the RTL, and every later word matches the model, 25,969 words across the 6 to 2 change included. With errors, the frames after it also differ, as the decoder then starts one block later. The same happens with the decoding core from before the acceptance change, and it depends on the seed (seed 1 of `rx_clean_w2` passes), so it points at the first lock after reset in the front end or in the testbench's aligner model. Which side is wrong against the specification is not decided yet. The same runs give the receive latency in Results and clean counter checks for CORR_ONES, CORR_ZEROS, UNCORR, DEFERRED, RX_FRAMES, BEI_ACC, LOF_EVENTS and GCC_DROP in the clean tests |
+| Design review cases DR-2 (directed W = 2 case against the model), DR-6 in receive bypass, SR-3, SR-4, AR-6 and the top-level forms of DR-1, DR-4 and DR-5 have no passing RTL test | `doc/design_review.rst` marks each one. The core-level forms of DR-1, DR-3, DR-4 and DR-5 pass in `dec_core_*` |
+| The acceptance and syndrome queues have no synthesis figure, and the flip-map queues miss the area aim | Yosys did not finish the acceptance wrapper (`syn/acf_accept_unit.sv`) within 64 minutes on a loaded machine, so its timing at 3.0 ns and its cells are not measured; about 47,000 flops are estimated. One flip-map bank with its queue is 14,418 cells, so the 80 come to about 1.15 million cells against an aim of 500,000 for acceptance and queues together, before the read-side selection of the flip map. Keeping the queue masks in a narrower form is the next step |
+| Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. No model run has shown such a deferral |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts). The column half of each set gets one useful decode at W = 2 |
-| Coverage, formal proofs, `make synth` of the full design and `make pnr` are not built | They join once every unit runs at the top level |
-| Only the transmit units' mutants run in CI (`dv/mutants/active_units.txt`) | A first run of some of the others, before this landing, caught M25, M27 and M29 but left M30 and M31 (loss of multiframe in the deframer) alive, because no deframer test checks loss of multiframe. The aligner, decoder lane, control and deframer shares join once that test exists and their full run is seen. The receive client adapter's mutants need the decoding core at the top level |
+| Coverage, formal proofs, `make synth` of the full design and `make pnr` are not built | Not started |
+| Only the transmit units' mutants run in CI (`dv/mutants/active_units.txt`), and the table holds 29 rows | The aligner, control and deframer rows were run once against their tests but the run had not finished at this landing, so they stay out of CI. The lane's rows wait for a run against the five-stage lane. M45 left the table because its line was rewritten to fix N_LOCK, and no replacement row has been drawn, because `dv/scripts/mutants.sh draw` only draws a new table |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
-| `.ci/run` takes about 15 minutes on 8 cores (14 min 43 s measured), against the aim of ten | Lint of the decoding core, elaboration and the compiles of the top-level and aligner testbenches take several minutes each |
+| `.ci/run` takes about CI_TIME on 8 cores, against the aim of ten minutes | `make elab` of the design with the decoding core takes about 12 minutes and 7 GB, and runs beside the tests |
