@@ -869,9 +869,13 @@ pair after the first output since lock.
 Invariants
 ----------
 
-The bound checker of the core (``dv/checkers/acf_dec_core_chk.sv``) asserts
-these statements. You can check each of them from the ports and the state of
-the core alone.
+You can check each of these statements from the ports and the state of the
+core alone. The reference model checks all three in every run. The bound
+checkers of the update path, the window memory and the scheduler assert the
+parts of the second and third that their own ports show: each accepted flip
+pushed once to each of its queues with its crossing term, every flip-map word
+equal to the XOR of the masks requested for it, and the slot and output
+timing. The first statement is not yet asserted on the RTL.
 
 1. **Syndromes match the corrected data.** In cycle S_j + 52 of every slot,
    for every stored set t other than the forming set, including a retiring set

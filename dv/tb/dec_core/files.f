@@ -10,4 +10,9 @@ dv/checkers/acf_syn_gen_chk.sv
 dv/checkers/acf_dec_lane_chk.sv
 dv/tb/syn_gen/acf_syn_gen_bind.sv
 dv/tb/dec_lane/acf_dec_lane_bind.sv
+dv/checkers/acf_iter_sched_chk.sv
+dv/tb/dec_core/acf_iter_sched_bind.sv
+dv/checkers/acf_upd_path_chk.sv
+dv/checkers/acf_window_mem_chk.sv
+dv/tb/window_mem/acf_window_mem_bind.sv
 dv/tb/dec_core/tb_dec_core.sv

@@ -112,6 +112,7 @@ queue and cycle.
 | The 24 end-to-end tests through the decoder (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_w_change_6_2`) fail and are flagged known | In each of them the first frame that the testbench's model delivers after lock (300 client words and its GCC bytes) never leaves the RTL, and every later word matches the model, 25,969 words across the 6 to 2 change included. With errors, the frames after it also differ, as the decoder then starts one block later. The same happens with the decoding core from before the acceptance change, and it depends on the seed (seed 1 of `rx_clean_w2` passes), so it points at the first lock after reset in the front end or in the testbench's aligner model. Which side is wrong against the specification is not decided yet. The same runs give the receive latency in Results and clean counter checks for CORR_ONES, CORR_ZEROS, UNCORR, DEFERRED, RX_FRAMES, BEI_ACC, LOF_EVENTS and GCC_DROP in the clean tests |
 | Design review cases DR-2 (directed W = 2 case against the model), DR-6 in receive bypass, SR-3, SR-4, AR-6 and the top-level forms of DR-1, DR-4 and DR-5 have no passing RTL test | `doc/design_review.rst` marks each one. The core-level forms of DR-1, DR-3, DR-4 and DR-5 pass in `dec_core_*` |
 | The acceptance and syndrome queues have no synthesis figure, and the flip-map queues miss the area aim | Yosys did not finish the acceptance wrapper (`syn/acf_accept_unit.sv`) within 64 minutes on a loaded machine, so its timing at 3.0 ns and its cells are not measured; about 47,000 flops are estimated. One flip-map bank with its queue is 14,418 cells, so the 80 come to about 1.15 million cells against an aim of 500,000 for acceptance and queues together, before the read-side selection of the flip map. Keeping the queue masks in a narrower form is the next step |
+| The first invariant (stored syndromes equal those of the corrected data) is checked in the reference model only, not by a bound assertion on the RTL | The RTL's outputs match the model in every cycle in `dec_core_*`, which checks it there, but a checker that recomputes the syndromes of the RTL's corrected blocks is not written |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. No model run has shown such a deferral |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts). The column half of each set gets one useful decode at W = 2 |
 | Coverage, formal proofs, `make synth` of the full design and `make pnr` are not built | Not started |
