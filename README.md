@@ -116,6 +116,6 @@ queue and cycle.
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. No model run has shown such a deferral |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts). The column half of each set gets one useful decode at W = 2 |
 | Coverage, formal proofs, `make synth` of the full design and `make pnr` are not built | Not started |
-| Only the transmit units' mutants run in CI (`dv/mutants/active_units.txt`), and the table holds 29 rows | The aligner, control and deframer rows were run once outside CI (`make mutants` with those units listed). M25, M27, M29 and M30 were caught, M31 survived, and the run had not finished the rest at this landing, so the three units stay out of CI. M31 sets the reset value of the deframer's reference-lost flag to 0, which the flag's own out-of-frame branch overwrites in the first cycle after reset, so it looks equivalent, but both waivers are used and no eqy proof exists yet. The lane's rows wait for a run against the five-stage lane. M45 left the table because its line was rewritten to fix N_LOCK, and no replacement row has been drawn, because `dv/scripts/mutants.sh draw` only draws a new table |
+| Only the transmit units' mutants run in CI (`dv/mutants/active_units.txt`), and the table holds 29 rows | The aligner, control and deframer rows were run once outside CI (`make mutants` with those units listed). M25, M27, M29, M30, M35, M36, M39 and M41 were caught, M31 survived, and M42, M49, M53 and M55 were not run before this landing, so the three units stay out of CI. M31 sets the reset value of the deframer's reference-lost flag to 0, which the flag's own out-of-frame branch overwrites in the first cycle after reset, so it looks equivalent, but both waivers are used and no eqy proof exists yet. The lane's rows wait for a run against the five-stage lane. M45 left the table because its line was rewritten to fix N_LOCK, and no replacement row has been drawn, because `dv/scripts/mutants.sh draw` only draws a new table |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
 | `.ci/run` takes about CI_TIME on 8 cores, against the aim of ten minutes | `make elab` of the design with the decoding core takes about 12 minutes and 7 GB, and runs beside the tests |
