@@ -109,7 +109,7 @@ queue and cycle.
 
 | Issue | Reason |
 |---|---|
-| The 24 end-to-end tests through the decoder (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_w_change_6_2`) fail and are flagged known | In each of them the first frame that the testbench's model delivers after lock (300 client words and its GCC bytes) never leaves the RTL, and every later word matches the model, 25,969 words across the 6 to 2 change included. With errors, the frames after it also differ, as the decoder then starts one block later. The same happens with the decoding core from before the acceptance change, and it depends on the seed (seed 1 of `rx_clean_w2` passes), so it points at the first lock after reset in the front end or in the testbench's aligner model. Which side is wrong against the specification is not decided yet. The same runs give the receive latency in Results and clean counter checks for CORR_ONES, CORR_ZEROS, UNCORR, DEFERRED, RX_FRAMES, BEI_ACC, LOF_EVENTS and GCC_DROP in the clean tests |
+| The 24 end-to-end tests through the decoder (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_w_change_6_2`) fail and are flagged known | In each of them the first frame that the testbench's model delivers after lock (300 client words and its GCC bytes) never leaves the RTL, and every later word matches the model, 25,969 words across the 6 to 2 change included. With errors, the frames after it also differ, as the decoder then starts one block later. The same happens with the decoding core from before the acceptance change, and it depends on the seed (seed 1 of `rx_clean_w2` passes), so it points at the first lock after reset. A probe of `rx_clean_w2` showed the RTL aligner reaching sync at the marker of frame 2 instead of frame 1, so it does not see the marker of frame 0. That marker arrives close to the APB write that clears RX_SRST at the start of each test, and the interface specification does not say from which cycle after that write the aligner searches, so the likely cause is that the testbench assumes an earlier cycle than the RTL. This is not confirmed, and the specification needs the rule before either side is changed. The same runs give the receive latency in Results and clean counter checks for CORR_ONES, CORR_ZEROS, UNCORR, DEFERRED, RX_FRAMES, BEI_ACC, LOF_EVENTS and GCC_DROP in the clean tests |
 | Design review cases DR-2 (directed W = 2 case against the model), DR-6 in receive bypass, SR-3, SR-4, AR-6 and the top-level forms of DR-1, DR-4 and DR-5 have no passing RTL test | `doc/design_review.rst` marks each one. The core-level forms of DR-1, DR-3, DR-4 and DR-5 pass in `dec_core_*` |
 | The acceptance and syndrome queues have no synthesis figure, and the flip-map queues miss the area aim | Yosys did not finish the acceptance wrapper (`syn/acf_accept_unit.sv`) within 64 minutes on a loaded machine, so its timing at 3.0 ns and its cells are not measured; about 47,000 flops are estimated. One flip-map bank with its queue is 14,418 cells, so the 80 come to about 1.15 million cells against an aim of 500,000 for acceptance and queues together, before the read-side selection of the flip map. Keeping the queue masks in a narrower form is the next step |
 | The first invariant (stored syndromes equal those of the corrected data) is checked in the reference model only, not by a bound assertion on the RTL | The RTL's outputs match the model in every cycle in `dec_core_*`, which checks it there, but a checker that recomputes the syndromes of the RTL's corrected blocks is not written |
