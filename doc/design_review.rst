@@ -22,7 +22,7 @@ that would fail on the old plan. A test that does not exist yet is marked
      - A 16-bit burst along one row gives 16 column codewords one error each at the same row, so all their crossing updates aim at one queue. With a queue depth of 4, most lanes were deferred and 11 bits stayed wrong at W = 2.
      - Data corruption
      - Queue entries merge per target word, within an issue cycle and with entries already queued. Acceptance counts entries, and flip-map segment banks rotate with the row pair.
-     - Model only: ``rx_model_burst_16``, ``rx_model_burst_96`` and ``rx_model_burst_640`` correct every burst with no deferred lane for W = 2 to 6 when the bursts are in non-adjacent blocks. At W = 2 two bursts in adjacent blocks leave their crossing bit. At the RTL, ``dec_core_burst_16_w2`` and ``dec_core_burst_640_w6`` match the model in every cycle
+     - Model only: ``rx_model_burst_16``, ``rx_model_burst_96`` and ``rx_model_burst_640`` correct every burst with no deferred lane for W = 2 to 6 when the bursts are in non-adjacent blocks. At W = 2 two bursts in adjacent blocks leave their crossing bit. At the RTL, ``dec_core_burst_16_w2`` and ``dec_core_burst_640_w6`` match the model in every cycle, and ``rx_burst_*`` end to end at W = 2 and 6
    * - DR-2
      - At W = 2 a slot-0 flip into row pair 0 of the outgoing block had its flip-map word read, but its write was pushed one cycle by the output read. The output saw the old word and no queued entry.
      - Data corruption
@@ -42,7 +42,7 @@ that would fail on the old plan. A test that does not exist yet is marked
      - Raising W during a catch-up needed 2,265 row pairs of a 2,048-row-pair delay line (6 to 5 to 6), and 4 to 2 to 3 left the latency 618 cycles above target.
      - Data loss and duplication
      - One rule for every change of W. At each frame boundary the output pauses below the target latency and catches up above it, so the latency never exceeds the W = 6 figure.
-     - Model only: ``rx_model_wseq_*`` reproduce the table in the architecture document with no row pair lost or repeated. At the RTL, ``dec_core_wseq_6-2`` and ``dec_core_wseq_4-2-3`` match the model in every cycle
+     - Model only: ``rx_model_wseq_*`` reproduce the table in the architecture document with no row pair lost or repeated. At the RTL, ``dec_core_wseq_6-2`` and ``dec_core_wseq_4-2-3`` match the model in every cycle, and ``rx_w_change_6_2`` carries a 6 to 2 change end to end with no word lost or repeated
    * - DR-6
      - In 4x100G with receive FEC bypass at 1e-6, one flipped channelization bit sent a whole frame to channel 0 about twice a second.
      - Data leaks between channels

@@ -732,6 +732,9 @@ module tb_top_rx;
 
   // Lock the receiver on the transmitter with the first scenario step
   task automatic start_e2e(acf_tb_scenario step, int w);
+    // Silence the transmitter first, so the receiver never finds a marker of the
+    // stream from before the restart of the transmit path
+    env.tx_reset(1'b1);
     rx_reset(1'b1);
     env.apb.write(REG_RX_CFG, 32'(w));
     env.apb.write(REG_ALIGN_CFG, ALIGN_CFG_RESET);

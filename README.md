@@ -26,7 +26,7 @@ overall parity bit.
 | Transmit path | Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model |
 | Receive front end | Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level |
 | Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset |
-| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. The end-to-end tests through the decoder fail, see Known issues |
+| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and a change of W from 6 to 2 (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_6_2`). Re-lock and GCC overflow do not match yet, see Known issues |
 | Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench that reads its offsets and fields from `sw/acf_regs.h` |
 
 ## Documents
@@ -109,8 +109,8 @@ queue and cycle.
 
 | Issue | Reason |
 |---|---|
-| The 24 end-to-end tests through the decoder (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_w_change_6_2`) fail and are flagged known | In each of them the first frame that the testbench's model delivers after lock (300 client words and its GCC bytes) never leaves the RTL, and every later word matches the model, 25,969 words across the 6 to 2 change included. With errors, the frames after it also differ, as the decoder then starts one block later. The same happens with the decoding core from before the acceptance change, and it depends on the seed (seed 1 of `rx_clean_w2` passes), so it points at the first lock after reset. A probe of `rx_clean_w2` showed the RTL aligner reaching sync at the marker of frame 2 instead of frame 1, so it does not see the marker of frame 0. That marker arrives close to the APB write that clears RX_SRST at the start of each test, and the interface specification does not say from which cycle after that write the aligner searches, so the likely cause is that the testbench assumes an earlier cycle than the RTL. This is not confirmed, and the specification needs the rule before either side is changed. The same runs give the receive latency in Results and clean counter checks for CORR_ONES, CORR_ZEROS, UNCORR, DEFERRED, RX_FRAMES, BEI_ACC, LOF_EVENTS and GCC_DROP in the clean tests |
-| Design review cases DR-2 (directed W = 2 case against the model), DR-6 in receive bypass, SR-3, SR-4, AR-6 and the top-level forms of DR-1, DR-4 and DR-5 have no passing RTL test | `doc/design_review.rst` marks each one. The core-level forms of DR-1, DR-3, DR-4 and DR-5 pass in `dec_core_*` |
+| Four end-to-end tests through the decoder fail and are flagged known: `rx_relock_1e-3`, `rx_relock_2e-3`, `rx_gcc_e2e` and `rx_ratio_1e-3_w3` | At a loss of frame and re-lock the RTL gives one client word more and four fewer than the model around the re-lock, and RX_FRAMES reads one more. In `rx_gcc_e2e` the GCC bytes lost to the full 512-byte FIFO (997) disagree with GCC_DROP (768). In `rx_ratio_1e-3_w3` the RTL matches the model in every word, but one word leaves with a residual error that the model also leaves, and the testbench's check that every client word was sent does not allow for that. Which side is wrong against the specification is not decided for the first two |
+| Design review cases DR-2 (directed W = 2 case against the model), DR-6 in receive bypass, SR-3, SR-4, AR-6 and the top-level form of DR-4 have no passing RTL test | `doc/design_review.rst` marks each one. DR-1 and DR-5 pass at the top level (`rx_burst_*`, `rx_w_change_6_2`), and DR-3 and DR-4 at the core level (`dec_core_*`) |
 | The acceptance and syndrome queues have no synthesis figure, and the flip-map queues miss the area aim | Yosys did not finish the acceptance wrapper (`syn/acf_accept_unit.sv`) within 64 minutes on a loaded machine, so its timing at 3.0 ns and its cells are not measured; about 47,000 flops are estimated. One flip-map bank with its queue is 14,418 cells, so the 80 come to about 1.15 million cells against an aim of 500,000 for acceptance and queues together, before the read-side selection of the flip map. Keeping the queue masks in a narrower form is the next step |
 | The first invariant (stored syndromes equal those of the corrected data) is checked in the reference model only, not by a bound assertion on the RTL | The RTL's outputs match the model in every cycle in `dec_core_*`, which checks it there, but a checker that recomputes the syndromes of the RTL's corrected blocks is not written |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. No model run has shown such a deferral |
