@@ -111,7 +111,7 @@ queue and cycle.
 |---|---|
 | Four end-to-end tests through the decoder fail and are flagged known: `rx_relock_1e-3`, `rx_relock_2e-3`, `rx_gcc_e2e` and `rx_ratio_1e-3_w3` | At a loss of frame and re-lock the RTL gives one client word more and four fewer than the model around the re-lock, and RX_FRAMES reads one more. In `rx_gcc_e2e` the GCC bytes lost to the full 512-byte FIFO (997) disagree with GCC_DROP (768). In `rx_ratio_1e-3_w3` the RTL matches the model in every word, but one word leaves with a residual error that the model also leaves, and the testbench's check that every client word was sent does not allow for that. Which side is wrong against the specification is not decided for the first two |
 | Design review cases DR-2 (directed W = 2 case against the model), DR-6 in receive bypass, SR-3, SR-4, AR-6 and the top-level form of DR-4 have no passing RTL test | `doc/design_review.rst` marks each one. DR-1 and DR-5 pass at the top level (`rx_burst_*`, `rx_w_change_6_2`), and DR-3 and DR-4 at the core level (`dec_core_*`) |
-| The acceptance and syndrome queues have no synthesis figure, and the flip-map queues miss the area aim | Yosys did not finish the acceptance wrapper (`syn/acf_accept_unit.sv`) within 64 minutes on a loaded machine, so its timing at 3.0 ns and its cells are not measured; about 47,000 flops are estimated. One flip-map bank with its queue is 14,418 cells, so the 80 come to about 1.15 million cells against an aim of 500,000 for acceptance and queues together, before the read-side selection of the flip map. Keeping the queue masks in a narrower form is the next step |
+| The acceptance and syndrome queues have no synthesis figure, and the flip-map queues miss the area aim | Yosys did not finish the acceptance wrapper (`syn/acf_accept_unit.sv`) within 64 minutes on a loaded machine, and a second run was still in progress after 45 minutes at this landing, so its timing at 3.0 ns and its cells are not measured; about 47,000 flops are estimated. One flip-map bank with its queue is 14,418 cells, so the 80 come to about 1.15 million cells against an aim of 500,000 for acceptance and queues together, before the read-side selection of the flip map. Keeping the queue masks in a narrower form is the next step |
 | The first invariant (stored syndromes equal those of the corrected data) is checked in the reference model only, not by a bound assertion on the RTL | The RTL's outputs match the model in every cycle in `dec_core_*`, which checks it there, but a checker that recomputes the syndromes of the RTL's corrected blocks is not written |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. No model run has shown such a deferral |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts). The column half of each set gets one useful decode at W = 2 |
