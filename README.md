@@ -118,4 +118,4 @@ queue and cycle.
 | Coverage, formal proofs, `make synth` of the full design and `make pnr` are not built | Not started |
 | Only the transmit units' mutants run in CI (`dv/mutants/active_units.txt`), and the table holds 29 rows | The aligner, control and deframer rows were run once outside CI (`make mutants` with those units listed). M25, M27, M29, M30, M35, M36, M39 and M41 were caught, M31 survived, and M42, M49, M53 and M55 were not run before this landing, so the three units stay out of CI. M31 sets the reset value of the deframer's reference-lost flag to 0, which the flag's own out-of-frame branch overwrites in the first cycle after reset, so it looks equivalent, but both waivers are used and no eqy proof exists yet. The lane's rows wait for a run against the five-stage lane. M45 left the table because its line was rewritten to fix N_LOCK, and no replacement row has been drawn, because `dv/scripts/mutants.sh draw` only draws a new table |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
-| `.ci/run` takes about 17 minutes on 8 cores (1,029 s measured from a clean clone with an empty HOME, with other jobs sharing the machine), against the aim of ten | `make elab` of the design with the decoding core takes about 12 minutes and 7 GB, and every transmit mutant now rebuilds the top-level testbench with the decoding core in it |
+| `.ci/run` takes about 17 minutes on 8 cores (994 s measured from a clean clone with an empty HOME, with one other job sharing the machine), against the aim of ten | `make elab` of the design with the decoding core takes about 12 minutes and 7 GB, and every transmit mutant now rebuilds the top-level testbench with the decoding core in it |
