@@ -24,7 +24,23 @@ module tb_dec_core;
     int  break_frame[$];
     int  break_pair[$];
     bit  break_by_srst[$];
+    int  error_block[$];
+    int  error_row[$];
+    int  error_column[$];
   } test_config_t;
+
+  // Flip-map update watched against the output read of its row pair
+  typedef struct {
+    int block;
+    int pair;
+    int bank;
+    int address;
+    int bit_index;
+    int ahead;
+    longint push;
+    longint pop;
+    longint read;
+  } probe_t;
 
   logic clk;
   logic rst_n;
@@ -101,6 +117,7 @@ module tb_dec_core;
   longint residual_bits;
   longint deferred_model;
   longint deferred_dut;
+  probe_t probes[$];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -194,7 +211,60 @@ module tb_dec_core;
     config_value.break_frame.delete();
     config_value.break_pair.delete();
     config_value.break_by_srst.delete();
+    config_value.error_block.delete();
+    config_value.error_row.delete();
+    config_value.error_column.delete();
     return config_value;
+  endfunction
+
+  // Four errors in one row of a block, so its row codeword fails and slot 0
+  // of the epoch that outputs the block corrects them through the columns.
+  // The flip at the given column is accepted in issue cycle column / 16.
+  function automatic void add_inflight(ref test_config_t config_value, input int block,
+                                       input int row, input int column, input int ahead);
+    int columns[4];
+    int b;
+    probe_t probe;
+    columns = '{column, 35, 167, 331};
+    foreach (columns[i]) begin
+      config_value.error_block.push_back(block);
+      config_value.error_row.push_back(row);
+      config_value.error_column.push_back(columns[i]);
+    end
+    b = ROW_W * (row % 2) + column;
+    probe.block = block;
+    probe.pair = row / 2;
+    probe.bank = (probe.pair % FM_ROWS) * FM_COLS + (b / FM_SEG_W + probe.pair) % FM_COLS;
+    probe.address = FM_WORDS_PER_BLOCK * (block % BLOCK_SLOTS) + probe.pair / FM_ROWS;
+    probe.bit_index = b % FM_SEG_W;
+    probe.ahead = ahead;
+    probe.push = -1;
+    probe.pop = -1;
+    probe.read = -1;
+    probes.push_back(probe);
+  endfunction
+
+  // Note the push, the read-modify-write read and the output read of each probe
+  function automatic void watch_probes();
+    foreach (probes[i]) begin
+      if (probes[i].push < 0) begin
+        for (int port = 0; port < FM_NEW_MAX; port++) begin
+          fm_port_t entry;
+          entry = dut.upd_window_fm_port[probes[i].bank][port];
+          if (entry.valid && int'(entry.addr) == probes[i].address && entry.mask[probes[i].bit_index])
+            probes[i].push = cycle;
+        end
+      end else if (probes[i].pop < 0 && dut.window_upd_fm_state[probes[i].bank].pop) begin
+        probes[i].pop = cycle;
+      end
+      if (out_block == probes[i].block) begin
+        if (window_deframer_word.valid && int'(window_deframer_word.word) == probes[i].pair)
+          probes[i].read = cycle - WIN_OUT_LAT;
+        if (window_deframer_next_word.valid &&
+            int'(window_deframer_next_word.word) == probes[i].pair)
+          probes[i].read = cycle - WIN_OUT_LAT;
+      end
+    end
   endfunction
 
   // Encode, corrupt and drive one stream, comparing every cycle
@@ -235,6 +305,9 @@ module tb_dec_core;
           random.below(ROW_W - config_value.burst_length + 1);
       channel.add_row_burst(1 + 2 * b, row, column, config_value.burst_length);
     end
+    foreach (config_value.error_block[i])
+      channel.add_row_burst(config_value.error_block[i], config_value.error_row[i],
+                            config_value.error_column[i], 1);
     for (int f = 0; f < total_frames; f++) begin
       acf_tx_frame  frame;
       frame_words_t words;
@@ -331,6 +404,7 @@ module tb_dec_core;
       deferred_dut += core_ctl_deferred;
       take_latency(window_deframer_word);
       take_latency(window_deframer_next_word);
+      watch_probes();
 
       // Data against the transmitted frame
       foreach (model.records[i]) begin
@@ -466,6 +540,18 @@ module tb_dec_core;
           config_value.change_epoch = 9;
           config_value.out_frames   = 8;
         end
+        "inflight_w2": begin
+          config_value = make_config(2);
+          config_value.out_frames = 11;
+          clean = 1;
+          add_inflight(config_value, 2, 0, 38 * LANES + 5, 1);
+          add_inflight(config_value, 4, 1, 37 * LANES + 9, 2);
+          add_inflight(config_value, 6, 2, 39 * LANES + 3, 1);
+          add_inflight(config_value, 8, 3, 38 * LANES + 2, 2);
+          // The output read of row pair 0 takes the bank in the cycle after
+          // the push, so this entry is still queued when the row pair is read.
+          add_inflight(config_value, 10, 0, 39 * LANES + 13, -1);
+        end
         "wseq_4-2-3": begin
           config_value = make_config(4);
           config_value.w_plan.push_back(2);
@@ -489,6 +575,47 @@ module tb_dec_core;
                 residual_bits
                 ));
     report.note($sformatf("deferred lanes: model %0d, core %0d", deferred_model, deferred_dut));
+
+    // Flip-map updates against their output reads
+    foreach (probes[i]) begin
+      report.note($sformatf(
+                  "block %0d row pair %0d: push in cycle %0d, read-modify-write read %0d, output read %0d",
+                  probes[i].block,
+                  probes[i].pair,
+                  probes[i].push,
+                  probes[i].pop,
+                  probes[i].read
+                  ));
+      report.check(
+          probes[i].push >= 0 && probes[i].pop > probes[i].push && probes[i].read >= 0 &&
+                       probes[i].read - probes[i].pop == probes[i].ahead,
+          $sformatf(
+          "block %0d row pair %0d: read-modify-write %0d cycles ahead of the output read, planned %0d",
+          probes[i].block,
+          probes[i].pair,
+          probes[i].read - probes[i].pop,
+          probes[i].ahead
+          ));
+    end
+    if (probes.size() > 0)
+      report.note($sformatf(
+                  "model output reads forwarding an in-flight entry %0d, a queued entry %0d",
+                  model.forwarded_busy,
+                  model.forwarded_queue
+                  ));
+
+    // The invariant checker must have run
+    report.note($sformatf(
+                "invariant checker: %0d slot checks, %0d codewords recomputed, %0d flips, %0d output row pairs",
+                dut.u_syn_inv_chk.slot_checks,
+                dut.u_syn_inv_chk.recomputed,
+                dut.u_syn_inv_chk.flips_applied,
+                dut.u_syn_inv_chk.pairs_compared
+                ));
+    report.check(
+        dut.u_syn_inv_chk.slot_checks > 0 && dut.u_syn_inv_chk.recomputed > 0 &&
+                     dut.u_syn_inv_chk.pairs_compared > 0,
+        "invariant checker made no check");
     if (config_value.w_plan.size() == 1 && config_value.break_frame.size() == 0)
       report.check(
           latency_low == 320 * config_value.w_plan[0] + 46 &&
