@@ -54,6 +54,8 @@ module acf_syn_inv_chk
   int forming_set;
   int held_set[SET_MEMS];
   bit freed[SET_MEMS];
+  longint checked_cycle[SET_MEMS];
+  longint last_check_cycle;
 
   // Lane results on their way to the acceptance cycle
   logic [REQ_STAGES:1] result_valid_q;
@@ -80,6 +82,7 @@ module acf_syn_inv_chk
   longint flips_applied;
   longint primer_applied;
   longint pairs_compared;
+  int retired_checked;
   int reported;
 
   // Registered verdicts for the assertions
@@ -91,6 +94,7 @@ module acf_syn_inv_chk
   logic flip_ok;
   logic freed_ok;
   logic reuse_ok;
+  logic retire_ok;
   logic numbering_ok;
   logic output_ok;
 
@@ -184,9 +188,11 @@ module acf_syn_inv_chk
     for (int mem = 0; mem < SET_MEMS; mem++) begin
       held_set[mem] = -1;
       freed[mem]    = 1'b1;
+      checked_cycle[mem] = -1;
     end
+    last_check_cycle = -1;
     forming_set = 0;
-    out_block   = 0;
+    out_block = 0;
     clear_slot_sums();
   endfunction
 
@@ -219,6 +225,7 @@ module acf_syn_inv_chk
       t = held_set[mem];
       if (t < 1 || t == forming_set) continue;
       checked_mem.push_back(mem);
+      checked_cycle[mem] = cycle;
       if (expected_set[t%RING] != t) begin
         stored_ok = 1'b0;
         note($sformatf("set %0d in memory %0d has no own copy", t, mem));
@@ -300,6 +307,7 @@ module acf_syn_inv_chk
       end
     end
     clear_slot_sums();
+    last_check_cycle = cycle;
     slot_checks++;
   endfunction
 
@@ -398,6 +406,7 @@ module acf_syn_inv_chk
     flips_applied = 0;
     primer_applied = 0;
     pairs_compared = 0;
+    retired_checked = 0;
     reported = 0;
     pick_state = 64'h2545_F491_4F6C_DD1D;
     for (int i = 0; i < RING; i++) expected_set[i] = -1;
@@ -413,6 +422,7 @@ module acf_syn_inv_chk
     flip_ok = 1'b1;
     freed_ok = 1'b1;
     reuse_ok = 1'b1;
+    retire_ok = 1'b1;
     numbering_ok = 1'b1;
     output_ok = 1'b1;
     if (!rst_n) begin
@@ -515,8 +525,18 @@ module acf_syn_inv_chk
             end
           end
         end
+
+        // A retiring set must have been compared at the last check before its free
         for (int mem = 0; mem < SET_MEMS; mem++) begin
           if (mem_clear[mem]) begin
+            if (held_set[mem] >= 1) begin
+              if (checked_cycle[mem] < 0 || checked_cycle[mem] != last_check_cycle) begin
+                retire_ok = 1'b0;
+                note($sformatf("set %0d freed unchecked", held_set[mem]));
+              end else begin
+                retired_checked++;
+              end
+            end
             held_set[mem] = -1;
             freed[mem]    = 1'b1;
           end
@@ -560,6 +580,9 @@ module acf_syn_inv_chk
   a_reuse_after_free :
   assert property (@(posedge clk) disable iff (!rst_n) reuse_ok);
 
+  a_retiring_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_ok);
+
   a_set_numbering :
   assert property (@(posedge clk) disable iff (!rst_n) numbering_ok);
 
@@ -568,9 +591,10 @@ module acf_syn_inv_chk
 
   final
     $display(
-        "acf_syn_inv_chk: %0d slot checks, %0d stored words and %0d recomputed codewords compared, %0d flips and %0d primer flips applied, %0d output row pairs compared",
+        "acf_syn_inv_chk: %0d slot checks, %0d stored words, %0d retiring sets and %0d recomputed codewords compared, %0d flips and %0d primer flips applied, %0d output row pairs compared",
         slot_checks,
         words_compared,
+        retired_checked,
         recomputed,
         flips_applied,
         primer_applied,

@@ -606,8 +606,9 @@ module tb_dec_core;
 
     // The invariant checker must have run
     report.note($sformatf(
-                "invariant checker: %0d slot checks, %0d codewords recomputed, %0d flips, %0d output row pairs",
+                "invariant checker: %0d slot checks, %0d retiring sets, %0d codewords recomputed, %0d flips, %0d output row pairs",
                 dut.u_syn_inv_chk.slot_checks,
+                dut.u_syn_inv_chk.retired_checked,
                 dut.u_syn_inv_chk.recomputed,
                 dut.u_syn_inv_chk.flips_applied,
                 dut.u_syn_inv_chk.pairs_compared
