@@ -875,7 +875,10 @@ checkers of the update path, the window memory and the scheduler assert the
 parts of the second and third that their own ports show: each accepted flip
 pushed once to each of its queues with its crossing term, every flip-map word
 equal to the XOR of the masks requested for it, and the slot and output
-timing. The first statement is not yet asserted on the RTL.
+timing. In the decoding-core testbench, a bound checker (``acf_syn_inv_chk``)
+keeps its own copy of the blocks of the window, applies every committed flip,
+and asserts the first statement in cycle S_j + 52 of every slot, together
+with the commit, own write-back and freed-set parts of the second.
 
 1. **Syndromes match the corrected data.** In cycle S_j + 52 of every slot,
    for every stored set t other than the forming set, including a retiring set

@@ -27,7 +27,7 @@ that would fail on the old plan. A test that does not exist yet is marked
      - At W = 2 a slot-0 flip into row pair 0 of the outgoing block had its flip-map word read, but its write was pushed one cycle by the output read. The output saw the old word and no queued entry.
      - Data corruption
      - The output merge also forwards a read-modify-write that has read its word and not yet written it.
-     - ``window_mem_queues`` and ``window_mem_dense`` place flip-map updates just before the output reads of their block and require reads that forward in-flight and queued entries, checked against a queue model. The directed W = 2 case against the reference model is not written
+     - ``window_mem_queues`` and ``window_mem_dense`` place flip-map updates just before the output reads of their block and require reads that forward in-flight and queued entries, checked against a queue model. ``dec_core_inflight_w2`` places slot-0 flips whose read-modify-write reads one and two cycles before the output read of their row pair, and one still queued at the read, against the model in every cycle
    * - DR-3
      - A slot-0 flip into the outgoing block has its crossing codeword in set m-W, which the plan had already dropped, so that stored syndrome no longer matched the data.
      - Invariant broken, wrong m_client_tuser
