@@ -23,52 +23,85 @@ module acf_fm_bank
     output logic            [ FM_ADDR_W-1:0] bank_ram_addr
 );
 
+  localparam int unsigned OLDER_DEPTH = FM_Q_DEPTH - 1;
+
   typedef logic [FM_Q_COUNT_W-1:0] count_t;
   typedef logic [FM_Q_IDX_W-1:0] index_t;
 
-  // The queue is a ring, so an entry never moves between pushes and its pop
-  count_t                                 occupancy_q;
-  index_t                                 head_q;
-  logic   [FM_Q_DEPTH-1:0][FM_ADDR_W-1:0] entry_addr_q;
-  logic   [FM_Q_DEPTH-1:0][ FM_SEG_W-1:0] entry_mask_q;
-  logic                                   inflight_valid_q;
-  logic                                   inflight_held_q;
-  logic   [ FM_ADDR_W-1:0]                inflight_addr_q;
-  logic   [  FM_SEG_W-1:0]                inflight_mask_q;
-  logic   [  FM_WORDS-1:0]                tag_q;
-  logic   [  FM_WORDS-1:0]                tag_next;
+  // The newest entry sits apart from a ring of the older ones, so a tail merge
+  // touches one register and an append moves at most two entries into the ring
+  count_t                                  occupancy_q;
+  index_t                                  older_head_q;
+  logic   [OLDER_DEPTH-1:0][FM_ADDR_W-1:0] older_addr_q;
+  logic   [OLDER_DEPTH-1:0][ FM_SEG_W-1:0] older_mask_q;
+  logic   [  FM_ADDR_W-1:0]                newest_addr_q;
+  logic   [   FM_SEG_W-1:0]                newest_mask_q;
+  logic                                    inflight_valid_q;
+  logic                                    inflight_held_q;
+  logic   [  FM_ADDR_W-1:0]                inflight_addr_q;
+  logic   [   FM_SEG_W-1:0]                inflight_mask_q;
+  logic   [   FM_WORDS-1:0]                tag_q;
+  logic   [   FM_WORDS-1:0]                tag_next;
 
-  logic                                   pop;
-  logic                                   rmw_write;
-  count_t                                 staying;
-  index_t                                 tail;
-  index_t                                 append_first;
-  index_t                                 append_second;
-  logic   [FM_NEW_MAX-1:0]                port_append;
-  logic   [FM_NEW_MAX-1:0]                port_merge;
-  count_t                                 appended;
-  logic   [  FM_SEG_W-1:0]                merge_mask;
-  index_t [FM_Q_DEPTH-1:0]                entry_age;
-  logic   [FM_Q_DEPTH-1:0]                entry_valid;
-  logic   [FM_Q_DEPTH-1:0]                take_first;
-  logic   [FM_Q_DEPTH-1:0]                take_second;
-  logic   [FM_Q_DEPTH-1:0]                take_merge;
-  logic   [FM_Q_DEPTH-1:0]                entry_load;
-  logic                                   rmw_tag;
-  logic   [  FM_SEG_W-1:0]                rmw_data;
-  logic                                   inflight_match;
-  logic   [  FM_SEG_W-1:0]                queued_mask;
+  count_t                                  older_count;
+  logic                                    newest_valid;
+  logic                                    pop;
+  logic                                    pop_older;
+  logic                                    newest_stays;
+  logic                                    rmw_write;
+  count_t                                  staying;
+  logic   [ FM_NEW_MAX-1:0]                port_append;
+  logic   [ FM_NEW_MAX-1:0]                port_merge;
+  count_t                                  appended;
+  logic   [   FM_SEG_W-1:0]                merge_mask;
+  logic   [   FM_SEG_W-1:0]                newest_merged;
+  logic                                    newest_load;
+  logic                                    push_first;
+  logic                                    push_second;
+  logic   [  FM_ADDR_W-1:0]                first_addr;
+  logic   [   FM_SEG_W-1:0]                first_mask;
+  index_t                                  older_tail;
+  index_t                                  older_after_tail;
+  logic   [OLDER_DEPTH-1:0]                write_first;
+  logic   [OLDER_DEPTH-1:0]                write_second;
+  logic   [OLDER_DEPTH-1:0]                older_hold;
+  logic   [OLDER_DEPTH-1:0]                older_valid;
+  logic                                    head_newest;
+  logic   [OLDER_DEPTH-1:0]                head_older;
+  logic   [  FM_ADDR_W-1:0]                head_addr;
+  logic   [   FM_SEG_W-1:0]                head_mask;
+  logic                                    rmw_tag;
+  logic                                    ram_merge;
+  logic   [   FM_SEG_W-1:0]                rmw_data;
+  logic                                    inflight_capture;
+  logic                                    inflight_hold;
+  logic                                    inflight_match;
+  logic   [   FM_SEG_W-1:0]                queued_mask;
 
-  if (FM_NEW_MAX != 2 || FM_Q_DEPTH != (1 << FM_Q_IDX_W)) begin : g_shape_check
-    $error("acf_fm_bank takes two ports into a ring of a power-of-two depth");
+  if (FM_NEW_MAX != 2 || OLDER_DEPTH < 2 || OLDER_DEPTH >= (1 << FM_Q_IDX_W)) begin : g_shape_check
+    $error("acf_fm_bank takes two ports into a ring of two or more older entries");
   end
 
-  // Pick the port owner: output read, in-flight write, head read
-  assign pop = (occupancy_q != '0) && !inflight_valid_q && !bank_out_read;
-  assign rmw_write = inflight_valid_q && !bank_out_read;
-  assign staying = occupancy_q - count_t'(pop);
+  // Step a ring index, with offsets up to the ring depth
+  function automatic index_t older_step(input index_t index, input count_t offset);
+    count_t sum;
+    sum = count_t'(index) + offset;
+    if (sum >= count_t'(OLDER_DEPTH)) sum = sum - count_t'(OLDER_DEPTH);
+    return index_t'(sum);
+  endfunction
 
-  // Locate the tail and the free slots behind it
+  // Pick the port owner: output read, in-flight write, head read
+  always_comb begin
+    newest_valid = occupancy_q != '0;
+    older_count  = newest_valid ? occupancy_q - count_t'(1) : '0;
+    pop          = newest_valid && !inflight_valid_q && !bank_out_read;
+    pop_older    = pop && older_count != '0;
+    newest_stays = newest_valid && !(pop && older_count == '0);
+    rmw_write    = inflight_valid_q && !bank_out_read;
+    staying      = occupancy_q - count_t'(pop);
+  end
+
+  // Sort the ports into appends and tail merges
   always_comb begin
     appended   = '0;
     merge_mask = '0;
@@ -78,53 +111,82 @@ module acf_fm_bank
       appended          = appended + count_t'(port_append[port]);
       if (port_merge[port]) merge_mask = merge_mask ^ bank_port[port].mask;
     end
-    tail          = head_q + index_t'(occupancy_q) - index_t'(1);
-    append_first  = head_q + index_t'(occupancy_q);
-    append_second = append_first + index_t'(port_append[0]);
+    newest_merged = newest_mask_q ^ merge_mask;
+    newest_load   = appended != '0 || port_merge != '0;
   end
 
-  // Give each slot one source: a port, or itself with the merged masks
+  // Move the newest entry into the ring when a port appends behind it
   always_comb begin
-    for (int e = 0; e < FM_Q_DEPTH; e++) begin
-      entry_age[e]   = index_t'(e) - head_q;
-      entry_valid[e] = {1'b0, entry_age[e]} < occupancy_q;
-      take_first[e]  = port_append[0] && append_first == index_t'(e);
-      take_second[e] = port_append[1] && append_second == index_t'(e);
-      take_merge[e]  = (port_merge != '0) && staying != '0 && tail == index_t'(e);
-      entry_load[e]  = take_first[e] || take_second[e] || take_merge[e];
+    push_first       = (newest_stays && appended != '0) || appended == count_t'(2);
+    push_second      = newest_stays && appended == count_t'(2);
+    first_addr       = newest_stays ? newest_addr_q : bank_port[0].addr;
+    first_mask       = newest_stays ? newest_merged : bank_port[0].mask;
+    older_tail       = older_step(older_head_q, older_count);
+    older_after_tail = older_step(older_tail, count_t'(1));
+    for (int e = 0; e < OLDER_DEPTH; e++) begin
+      write_first[e]  = push_first && older_tail == index_t'(e);
+      write_second[e] = push_second && older_after_tail == index_t'(e);
+      older_hold[e]   = !write_first[e] && !write_second[e];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int e = 0; e < FM_Q_DEPTH; e++) begin
-      if (take_first[e] || take_second[e]) begin
-        entry_addr_q[e] <= take_first[e] ? bank_port[0].addr : bank_port[1].addr;
+    for (int e = 0; e < OLDER_DEPTH; e++) begin
+      if (write_first[e] || write_second[e]) begin
+        older_addr_q[e] <= write_first[e] ? first_addr : bank_port[0].addr;
       end
-      if (entry_load[e]) begin
-        if (take_first[e]) entry_mask_q[e] <= bank_port[0].mask;
-        else if (take_second[e]) entry_mask_q[e] <= bank_port[1].mask;
-        else entry_mask_q[e] <= entry_mask_q[e] ^ merge_mask;
-      end
+    end
+  end
+
+  // Select the held value like the two sources rather than through an enable,
+  // so each mask bit maps to one AND-OR cell
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < OLDER_DEPTH; e++) begin
+      older_mask_q[e] <= ({FM_SEG_W{write_first[e]}} & first_mask)
+          | ({FM_SEG_W{write_second[e]}} & bank_port[0].mask)
+          | ({FM_SEG_W{older_hold[e]}} & older_mask_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (appended != '0) begin
+      newest_addr_q <= port_append[1] ? bank_port[1].addr : bank_port[0].addr;
+    end
+    if (newest_load) begin
+      if (port_append[1]) newest_mask_q <= bank_port[1].mask;
+      else if (port_append[0]) newest_mask_q <= bank_port[0].mask;
+      else newest_mask_q <= newest_merged;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      occupancy_q <= '0;
-      head_q      <= '0;
+      occupancy_q  <= '0;
+      older_head_q <= '0;
     end else if (bank_flush) begin
-      occupancy_q <= '0;
-      head_q      <= '0;
+      occupancy_q  <= '0;
+      older_head_q <= '0;
     end else begin
       occupancy_q <= staying + appended;
-      head_q      <= head_q + index_t'(pop);
+      if (pop_older) older_head_q <= older_step(older_head_q, count_t'(1));
+    end
+  end
+
+  // Read the head, the oldest ring entry or else the newest entry
+  always_comb begin
+    head_newest = older_count == '0;
+    head_addr   = head_newest ? newest_addr_q : older_addr_q[older_head_q];
+    head_mask   = {FM_SEG_W{head_newest}} & newest_mask_q;
+    for (int e = 0; e < OLDER_DEPTH; e++) begin
+      head_older[e] = !head_newest && older_head_q == index_t'(e);
+      head_mask     = head_mask | ({FM_SEG_W{head_older[e]}} & older_mask_q[e]);
     end
   end
 
   // Write the in-flight word, or hold it while the output read has the port
-  assign rmw_tag = tag_q[inflight_addr_q];
-  assign rmw_data = inflight_held_q ? inflight_mask_q
-      : ((rmw_tag ? bank_ram_rdata : '0) ^ inflight_mask_q);
+  assign rmw_tag   = tag_q[inflight_addr_q];
+  assign ram_merge = rmw_tag && !inflight_held_q;
+  assign rmw_data  = inflight_mask_q ^ (ram_merge ? bank_ram_rdata : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,13 +207,16 @@ module acf_fm_bank
   end
 
   // The read data lasts only until the next read, so a blocked write keeps the merged word
+  assign inflight_capture = inflight_valid_q && !rmw_write && !inflight_held_q;
+  assign inflight_hold = !pop && !inflight_capture;
+
   always_ff @(posedge clk) begin
     if (pop) begin
-      inflight_addr_q <= entry_addr_q[head_q];
-      inflight_mask_q <= entry_mask_q[head_q];
-    end else if (inflight_valid_q && !rmw_write && !inflight_held_q) begin
-      inflight_mask_q <= rmw_data;
+      inflight_addr_q <= head_addr;
     end
+    inflight_mask_q <= ({FM_SEG_W{pop}} & head_mask)
+        | ({FM_SEG_W{inflight_capture}} & rmw_data)
+        | ({FM_SEG_W{inflight_hold}} & inflight_mask_q);
   end
 
   // Set tags on writes, clear a block slot
@@ -175,7 +240,7 @@ module acf_fm_bank
   always_comb begin
     bank_ram_en   = bank_out_read || rmw_write || pop;
     bank_ram_we   = rmw_write;
-    bank_ram_addr = entry_addr_q[head_q];
+    bank_ram_addr = head_addr;
     if (bank_out_read) bank_ram_addr = bank_out_addr;
     else if (rmw_write) bank_ram_addr = inflight_addr_q;
   end
@@ -195,11 +260,15 @@ module acf_fm_bank
   // Forward the in-flight mask and every queued mask of the word read.
   // A held in-flight mask already holds the RAM word, so the tag is masked for it.
   always_comb begin
+    for (int e = 0; e < OLDER_DEPTH; e++) begin
+      older_valid[e] = count_t
+          '(older_step(index_t'(e), count_t'(OLDER_DEPTH) - count_t'(older_head_q))) < older_count;
+    end
     inflight_match = inflight_valid_q && inflight_addr_q == bank_out_addr;
-    queued_mask = '0;
-    for (int e = 0; e < FM_Q_DEPTH; e++) begin
-      if (entry_valid[e] && entry_addr_q[e] == bank_out_addr) begin
-        queued_mask = queued_mask ^ entry_mask_q[e];
+    queued_mask = (newest_valid && newest_addr_q == bank_out_addr) ? newest_mask_q : '0;
+    for (int e = 0; e < OLDER_DEPTH; e++) begin
+      if (older_valid[e] && older_addr_q[e] == bank_out_addr) begin
+        queued_mask = queued_mask ^ older_mask_q[e];
       end
     end
     bank_out_forward = queued_mask ^ (inflight_match ? inflight_mask_q : '0);
@@ -210,7 +279,7 @@ module acf_fm_bank
   always_comb begin
     bank_state.occ       = occupancy_q;
     bank_state.pop       = pop;
-    bank_state.tail_addr = entry_addr_q[tail];
+    bank_state.tail_addr = newest_addr_q;
   end
 
   assign bank_inflight = inflight_valid_q;
