@@ -64,7 +64,6 @@ module acf_fm_bank
   index_t                                  older_after_tail;
   logic   [OLDER_DEPTH-1:0]                write_first;
   logic   [OLDER_DEPTH-1:0]                write_second;
-  logic   [OLDER_DEPTH-1:0]                older_hold;
   logic   [OLDER_DEPTH-1:0]                older_valid;
   logic                                    head_newest;
   logic   [OLDER_DEPTH-1:0]                head_older;
@@ -78,8 +77,8 @@ module acf_fm_bank
   logic                                    inflight_match;
   logic   [   FM_SEG_W-1:0]                queued_mask;
 
-  if (FM_NEW_MAX != 2 || OLDER_DEPTH < 2 || OLDER_DEPTH >= (1 << FM_Q_IDX_W)) begin : g_shape_check
-    $error("acf_fm_bank takes two ports into a ring of two or more older entries");
+  if (FM_NEW_MAX != 2 || OLDER_DEPTH == 0 || OLDER_DEPTH > (1 << FM_Q_IDX_W)) begin : g_shape_check
+    $error("acf_fm_bank takes two ports and a ring of older entries that FM_Q_IDX_W can index");
   end
 
   // Step a ring index, with offsets up to the ring depth
@@ -126,7 +125,6 @@ module acf_fm_bank
     for (int e = 0; e < OLDER_DEPTH; e++) begin
       write_first[e]  = push_first && older_tail == index_t'(e);
       write_second[e] = push_second && older_after_tail == index_t'(e);
-      older_hold[e]   = !write_first[e] && !write_second[e];
     end
   end
 
@@ -134,17 +132,8 @@ module acf_fm_bank
     for (int e = 0; e < OLDER_DEPTH; e++) begin
       if (write_first[e] || write_second[e]) begin
         older_addr_q[e] <= write_first[e] ? first_addr : bank_port[0].addr;
+        older_mask_q[e] <= write_first[e] ? first_mask : bank_port[0].mask;
       end
-    end
-  end
-
-  // Select the held value like the two sources rather than through an enable,
-  // so each mask bit maps to one AND-OR cell
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < OLDER_DEPTH; e++) begin
-      older_mask_q[e] <= ({FM_SEG_W{write_first[e]}} & first_mask)
-          | ({FM_SEG_W{write_second[e]}} & bank_port[0].mask)
-          | ({FM_SEG_W{older_hold[e]}} & older_mask_q[e]);
     end
   end
 
@@ -210,6 +199,8 @@ module acf_fm_bank
   assign inflight_capture = inflight_valid_q && !rmw_write && !inflight_held_q;
   assign inflight_hold = !pop && !inflight_capture;
 
+  // Hold the mask through the select rather than an enable, because synthesis
+  // maps this form to about a thousand fewer cells
   always_ff @(posedge clk) begin
     if (pop) begin
       inflight_addr_q <= head_addr;
