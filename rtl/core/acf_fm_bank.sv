@@ -64,6 +64,7 @@ module acf_fm_bank
   index_t                                  older_after_tail;
   logic   [OLDER_DEPTH-1:0]                write_first;
   logic   [OLDER_DEPTH-1:0]                write_second;
+  index_t [OLDER_DEPTH-1:0]                older_age;
   logic   [OLDER_DEPTH-1:0]                older_valid;
   logic                                    head_newest;
   logic   [OLDER_DEPTH-1:0]                head_older;
@@ -252,8 +253,8 @@ module acf_fm_bank
   // A held in-flight mask already holds the RAM word, so the tag is masked for it.
   always_comb begin
     for (int e = 0; e < OLDER_DEPTH; e++) begin
-      older_valid[e] = count_t
-          '(older_step(index_t'(e), count_t'(OLDER_DEPTH) - count_t'(older_head_q))) < older_count;
+      older_age[e]   = older_step(index_t'(e), count_t'(OLDER_DEPTH) - count_t'(older_head_q));
+      older_valid[e] = count_t'(older_age[e]) < older_count;
     end
     inflight_match = inflight_valid_q && inflight_addr_q == bank_out_addr;
     queued_mask = (newest_valid && newest_addr_q == bank_out_addr) ? newest_mask_q : '0;
