@@ -23,6 +23,7 @@ package acf_rx_model_pkg;
   localparam int PAYLOAD_FIRST_PAIR = OH_BITS / INFO_W;
   localparam int CLIENT_SPAN = 3 * INFO_W;
   localparam int LOMF_RUN = 3;
+  localparam int GCC_LAST_PAIR = (OH_GCC_LSB + 8 * GCC_BYTES_PER_FRAME - 1) / INFO_W;
 
   // Catch-up pairs, first row pair of each in frame order
   localparam int CATCHUP_FIRST[18] = '{
@@ -1590,6 +1591,8 @@ package acf_rx_model_pkg;
     int frame_chan;
     logic [OH_FC_W-1:0] frame_counter;
     int lock_count;
+    int gcc_frames;
+    int cut_pairs;
 
     // Multiframe
     bit have_reference;
@@ -1608,6 +1611,8 @@ package acf_rx_model_pkg;
       chan_in_use = CHAN_1X400;
       lomf = 0;
       lock_count = 0;
+      gcc_frames = 0;
+      in_frame = 0;
       for (int j = 0; j < SLOTS_PER_FRAME; j++)
         slot_of_pair[(OH_BITS+CLIENT_W*j+CLIENT_W-1)/INFO_W].push_back(j);
       restart();
@@ -1615,6 +1620,7 @@ package acf_rx_model_pkg;
 
     // New lock: the next frame is the first delivered
     function void restart();
+      cut_pairs = in_frame ? next_pair : 0;
       lock_count++;
       in_frame = 0;
       next_pair = 0;
@@ -1687,6 +1693,7 @@ package acf_rx_model_pkg;
       end
       info[k] = {word.data[ROW_W+ROW_INFO_W-1:ROW_W], word.data[ROW_INFO_W-1:0]} ^ tx.scramble_mask[k];
       next_pair = (k + 1) % WORDS_PER_FRAME;
+      if (k == GCC_LAST_PAIR) gcc_frames++;
 
       if (k == 0) begin
         mode_id_t mode;
@@ -1772,9 +1779,13 @@ package acf_rx_model_pkg;
       bit was_running;
       was_running = core.running;
       out = core.step(in);
-      if (was_running && !core.running) deframer.restart();
+
+      // The window still delivers its word in a loss-of-frame flush cycle, but a
+      // soft reset also clears the deframer, which then never sees that word
+      if (was_running && !core.running && in.srst) deframer.restart();
       if (out.word.valid) deframer.take(out.cycle, out.block, out.word);
       if (out.next_word.valid) deframer.take(out.cycle, out.block, out.next_word);
+      if (was_running && !core.running && !in.srst) deframer.restart();
       return out;
     endfunction
   endclass

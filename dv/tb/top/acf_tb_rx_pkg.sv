@@ -32,6 +32,7 @@ package acf_tb_rx_pkg;
   localparam int COUNTER_DELAY_MAX = 32;
   localparam int NO_DELAY = -1000;
   localparam int REPORT_LIMIT = 8;
+  localparam int RESIDUAL_BITS_MAX = CLIENT_W / 4;
 
   // Error ratio by scenario code
   function automatic real ratio_of(int code);
@@ -83,6 +84,7 @@ package acf_tb_rx_pkg;
     longint cycle;
     logic [7:0] data;
     int group;
+    int lock;
   } gcc_expect_t;
 
   // Scenario of one step of an end-to-end run
@@ -444,6 +446,7 @@ package acf_tb_rx_pkg;
     logic [31:0] rx_shadow;
     logic [31:0] align_shadow;
     bit started;
+    bit srst_before;
     client_record_t clients[$];
     client_record_t history[$];
     bit keep_history;
@@ -472,6 +475,7 @@ package acf_tb_rx_pkg;
       rx_shadow = 32'd6;
       align_shadow = ALIGN_CFG_RESET;
       started = 1'b0;
+      srst_before = 1'b0;
       keep_history = 1'b0;
       gcc_groups = 0;
       open_group = 0;
@@ -481,7 +485,7 @@ package acf_tb_rx_pkg;
     endfunction
 
     // Expect the GCC bytes of a frame once its GCC words are out of the window
-    function void take_gcc(longint cycle);
+    function void take_gcc(longint cycle, int lock);
       int count;
       count = int'(acf_deframer_model::field(model.deframer.info, OH_GCC_CNT_LSB, OH_GCC_CNT_W));
       if (count > GCC_BYTES_PER_FRAME) count = GCC_BYTES_PER_FRAME;
@@ -490,7 +494,7 @@ package acf_tb_rx_pkg;
       for (int n = 0; n < count; n++) begin
         logic [7:0] data;
         data = 8'(acf_deframer_model::field(model.deframer.info, OH_GCC_LSB + 8 * n, 8));
-        gcc.push_back('{cycle: cycle, data: data, group: gcc_groups});
+        gcc.push_back('{cycle: cycle, data: data, group: gcc_groups, lock: lock});
         gcc_all.push_back(data);
       end
     endfunction
@@ -501,6 +505,14 @@ package acf_tb_rx_pkg;
       open_group = 0;
     endfunction
 
+    // Bytes still queued when RX_SRST empties the FIFO, except the offered one, which
+    // may leave later, so all of them become optional
+    function void empty_gcc_fifo();
+      if (gcc.size() == 0) return;
+      gcc_groups++;
+      foreach (gcc[i]) gcc[i].group = -gcc_groups;
+    endfunction
+
     // One receive cycle: shadows, aligner, core, deframer
     function void step(longint cycle, acf_line_channel line, bit srst, logic [31:0] rx_cfg,
                        logic [31:0] align_cfg);
@@ -509,12 +521,14 @@ package acf_tb_rx_pkg;
       int frames_before;
       int clients_before;
       int lock_before;
-      bit gcc_due;
+      int gcc_before;
 
       if (!started) begin
         model.core.now = cycle;
         started = 1'b1;
       end
+      if (srst && !srst_before) empty_gcc_fifo();
+      srst_before = srst;
       if (srst || !aligner.in_frame()) begin
         rx_shadow = rx_cfg;
         align_shadow = align_cfg;
@@ -528,10 +542,15 @@ package acf_tb_rx_pkg;
       frames_before = model.deframer.frames.size();
       clients_before = model.deframer.clients.size();
       lock_before = model.deframer.lock_count;
-      gcc_due = !(model.deframer.in_frame && model.deframer.next_pair >= 2);
+      gcc_before = model.deframer.gcc_frames;
       out = model.step(in);
+
+      // A frame cut in the same cycle as its GCC field arrived is cut as well
+      if (model.deframer.gcc_frames != gcc_before) take_gcc(cycle, lock_before);
       if (model.deframer.lock_count != lock_before && open_group != 0) cut_frame();
-      if (gcc_due && model.deframer.in_frame && model.deframer.next_pair >= 2) take_gcc(cycle);
+      if (model.deframer.lock_count != lock_before && model.deframer.cut_pairs != 0)
+        $display("tb_top: output frame of block %0d cut in cycle %0d after %0d row pairs",
+                 model.deframer.block, cycle, model.deframer.cut_pairs);
       if (out.w_in_use > highest_w) highest_w = out.w_in_use;
 
       // Receive frame boundary
@@ -596,6 +615,12 @@ package acf_tb_rx_pkg;
     bit check_latency;
     int first_frames[$];
     int last_lock;
+    int out_lock[$];
+    bit out_model[$];
+    int held_words;
+    int ctrl_seen;
+    logic [31:0] ctrl_now;
+    bit srst_before;
 
     // m_gcc
     int gcc_beats;
@@ -604,6 +629,8 @@ package acf_tb_rx_pkg;
     int gcc_reported;
     bit gcc_lossy;
     logic [7:0] gcc_out[$];
+    int gcc_out_lock[$];
+    bit gcc_out_model[$];
 
     function new(tb_vif_t vif_in, acf_tb_log log_in, acf_tb_report report_in,
                  acf_rx_predictor predictor_in, acf_line_channel line_in, string name, int seed_in);
@@ -615,6 +642,10 @@ package acf_tb_rx_pkg;
       test_name = name;
       seed = seed_in;
       last_lock = -1;
+      held_words = 0;
+      ctrl_seen = 0;
+      ctrl_now = '0;
+      srst_before = 1'b0;
       latency_low = 1 << 30;
       latency_high = 0;
       check_latency = 1'b0;
@@ -664,8 +695,30 @@ package acf_tb_rx_pkg;
       end
     endfunction
 
+    // RX_SRST holds m_client low while set and in the cycle after. CTRL acts in the
+    // cycle after the write completes.
+    function bit port_held(int cycle);
+      bit held;
+      while (ctrl_seen < log.apb.size() && log.apb[ctrl_seen].cycle < cycle) begin
+        apb_access_t access;
+        access = log.apb[ctrl_seen];
+        ctrl_seen++;
+        if (access.write && !access.slverr && access.addr == REG_CTRL)
+          ctrl_now = merge_write(ctrl_now, access.data, access.strb, write_mask(REG_CTRL));
+      end
+      held = ctrl_now[CTRL_RX_SRST] || srst_before;
+      srst_before = ctrl_now[CTRL_RX_SRST];
+      return held;
+    endfunction
+
     // Compare one cycle of m_client
     function void sample_client(int cycle, bit valid, client_t data, int dest, bit user);
+      if (port_held(cycle)) begin
+        while (predictor.clients.size() != 0 && predictor.clients[0].cycle == cycle) begin
+          void'(predictor.clients.pop_front());
+          held_words++;
+        end
+      end
       while (predictor.clients.size() != 0 && predictor.clients[0].cycle < cycle) begin
         client_record_t expected;
         expected = predictor.clients.pop_front();
@@ -673,17 +726,21 @@ package acf_tb_rx_pkg;
         client_mismatch(expected.cycle, word_text(expected.data, expected.dest, expected.user),
                         "no word");
       end
+      if (predictor.clients.size() != 0 && predictor.clients[0].cycle == cycle &&
+          predictor.clients[0].lock != last_lock) begin
+        first_frames.push_back(int'(predictor.clients[0].counter));
+        last_lock = predictor.clients[0].lock;
+      end
       if (valid) begin
         out_beats.push_back('{cycle: cycle, data: data, dest: CHAN_W'(dest)});
         out_user.push_back(user);
+        out_lock.push_back(last_lock);
+        out_model.push_back(predictor.clients.size() != 0 && predictor.clients[0].cycle == cycle &&
+                            predictor.clients[0].data == data);
       end
       if (predictor.clients.size() != 0 && predictor.clients[0].cycle == cycle) begin
         client_record_t expected;
         expected = predictor.clients.pop_front();
-        if (expected.lock != last_lock) begin
-          first_frames.push_back(int'(expected.counter));
-          last_lock = expected.lock;
-        end
         if (!valid) begin
           client_missing++;
           client_mismatch(cycle, word_text(expected.data, expected.dest, expected.user), "no word");
@@ -708,6 +765,8 @@ package acf_tb_rx_pkg;
     function void sample_gcc(int cycle, logic [7:0] data);
       gcc_beats++;
       gcc_out.push_back(data);
+      gcc_out_lock.push_back(last_lock);
+      gcc_out_model.push_back(1'b0);
       if (gcc_lossy) return;
       // Bytes of a cut frame are optional as a whole
       while (predictor.gcc.size() != 0 && predictor.gcc[0].group < 0 &&
@@ -733,6 +792,8 @@ package acf_tb_rx_pkg;
                            "m_gcc %02h", data));
         end
       end
+      gcc_out_lock[gcc_out_lock.size()-1] = predictor.gcc[0].lock;
+      gcc_out_model[gcc_out_model.size()-1] = predictor.gcc[0].data == data;
       void'(predictor.gcc.pop_front());
     endfunction
 
@@ -911,29 +972,64 @@ package acf_tb_rx_pkg;
     function void check_end_to_end(bit clean, int drops_allowed);
       int in_words[CHANNELS][$];
       int next[CHANNELS];
+      int lock[CHANNELS];
       int skipped;
+      int lost;
+      int residual;
       int wrong;
       int compared;
       foreach (env.log.client_beats[i]) in_words[env.log.client_beats[i].dest].push_back(i);
       foreach (next[c]) next[c] = -1;
+      foreach (lock[c]) lock[c] = -1;
       skipped = 0;
+      lost = 0;
+      residual = 0;
       wrong = 0;
       compared = 0;
       foreach (scoreboard.out_beats[i]) begin
         client_beat_t beat;
         int chan;
+        bit relocked;
         beat = scoreboard.out_beats[i];
         chan = int'(beat.dest);
         if (beat.data == '0) continue;
-        if (next[chan] >= 0 && next[chan] < in_words[chan].size() &&
+        relocked = lock[chan] >= 0 && scoreboard.out_lock[i] != lock[chan];
+        lock[chan] = scoreboard.out_lock[i];
+        if (!relocked && next[chan] >= 0 && next[chan] < in_words[chan].size() &&
             env.log.client_beats[in_words[chan][next[chan]]].data == beat.data) begin
           next[chan]++;
           compared++;
           continue;
         end
-        if (scoreboard.out_user[i]) begin
-          if (next[chan] >= 0) next[chan]++;
-          continue;
+
+        // A word close to a fill word or to the next sent word carries errors. It is
+        // allowed when tuser flags it or when the model leaves the same residual error.
+        if (!relocked) begin
+          bit near_fill;
+          bit near_next;
+          near_fill = $countones(beat.data) < RESIDUAL_BITS_MAX;
+          near_next = next[chan] >= 0 && next[chan] < in_words[chan].size() &&
+              $countones(env.log.client_beats[in_words[chan][next[chan]]].data ^ beat.data) <
+              RESIDUAL_BITS_MAX;
+          if (near_fill || near_next) begin
+            if (near_next && !near_fill) next[chan]++;
+            if (!scoreboard.out_user[i] && !scoreboard.out_model[i]) begin
+              wrong++;
+              if (wrong <= 2)
+                $display("tb_top: FAIL m_client word in cycle %0d on channel %0d has errors the model does not leave",
+                         beat.cycle, chan);
+            end else if (!scoreboard.out_user[i]) begin
+              residual++;
+              if (residual <= REPORT_LIMIT)
+                $display("tb_top: m_client word in cycle %0d on channel %0d leaves with residual errors, as in the model (%s)",
+                       beat.cycle, chan, near_fill ? "fill word" : "client word");
+            end
+            continue;
+          end
+          if (scoreboard.out_user[i]) begin
+            if (next[chan] >= 0) next[chan]++;
+            continue;
+          end
         end
 
         // Find the word further on
@@ -947,6 +1043,7 @@ package acf_tb_rx_pkg;
             at = k;
             break;
           end
+          if (at < 0 && scoreboard.out_user[i]) continue;
           if (at < 0) begin
             wrong++;
             if (wrong <= 2)
@@ -954,7 +1051,9 @@ package acf_tb_rx_pkg;
                        beat.cycle, chan);
             continue;
           end
-          if (next[chan] >= 0) skipped += at - next[chan];
+          // Words sent while the receiver was out of frame never come out
+          if (relocked) lost += at - next[chan];
+          else if (next[chan] >= 0) skipped += at - next[chan];
           next[chan] = at + 1;
           compared++;
         end
@@ -963,80 +1062,109 @@ package acf_tb_rx_pkg;
       env.report.check(compared > 0, "no client word came out");
       env.report.check(skipped <= drops_allowed, $sformatf(
                        "%0d client words lost between the ports, %0d allowed", skipped, drops_allowed));
+      env.report.check(!clean || residual == 0, $sformatf(
+                       "%0d client words with residual errors on a clean line", residual));
       env.report.note($sformatf(
-                      "end to end: %0d client words out found in order on their channel, %0d skipped",
-                      compared, skipped));
+                      "end to end: %0d client words out found in order on their channel, %0d skipped, %0d lost at a re-lock, %0d with residual errors",
+                      compared, skipped, lost, residual));
     endfunction
 
-    // Compare the m_gcc stream with s_gcc, independent of the model
+    // Compare the m_gcc stream with s_gcc, independent of the model. Bytes of frames
+    // sent while the receiver was out of frame are lost, so each lock is found anew.
     function void check_gcc_end_to_end();
       int start;
       int wrong;
+      int residual;
+      int first;
       if (scoreboard.gcc_out.size() == 0) begin
         env.report.check(env.log.gcc_beats.size() == 0, "GCC bytes sent but none received");
         return;
       end
-      start = -1;
-      for (int i = 0; i < env.log.gcc_beats.size() && start < 0; i++) begin
-        bit same;
-        same = 1'b1;
-        for (int k = 0; k < 8 && k < scoreboard.gcc_out.size() && same; k++)
-        same = i + k < env.log.gcc_beats.size() && env.log.gcc_beats[i+k].data == scoreboard.gcc_out[k];
-        if (same) start = i;
-      end
-      env.report.check(start >= 0, "first received GCC bytes not found in the sent stream");
-      if (start < 0) return;
+      start = 0;
       wrong = 0;
-      foreach (scoreboard.gcc_out[k])
-      if (start + k >= env.log.gcc_beats.size() || env.log.gcc_beats[start+k].data != scoreboard.gcc_out[k])
-        wrong++;
+      residual = 0;
+      first = 0;
+      while (first < scoreboard.gcc_out.size()) begin
+        int last;
+        int found;
+        last = first;
+        while (last + 1 < scoreboard.gcc_out.size() &&
+               scoreboard.gcc_out_lock[last+1] == scoreboard.gcc_out_lock[first])
+          last++;
+        found = -1;
+        for (int i = start; i < env.log.gcc_beats.size() && found < 0; i++) begin
+          bit same;
+          same = 1'b1;
+          for (int k = 0; k < 8 && first + k <= last && same; k++)
+          same = i + k < env.log.gcc_beats.size() &&
+              env.log.gcc_beats[i+k].data == scoreboard.gcc_out[first+k];
+          if (same) found = i;
+        end
+        env.report.check(found >= 0, $sformatf(
+                         "received GCC byte %0d, the first of lock %0d, not found in the sent stream",
+                         first, scoreboard.gcc_out_lock[first]));
+        if (found < 0) return;
+        for (int k = first; k <= last; k++) begin
+          if (found + k - first < env.log.gcc_beats.size() &&
+              env.log.gcc_beats[found+k-first].data == scoreboard.gcc_out[k])
+            continue;
+          if (scoreboard.gcc_out_model[k]) residual++;
+          else wrong++;
+        end
+        env.report.note($sformatf("end to end: GCC bytes %0d..%0d received in order from sent byte %0d",
+                                  first, last, found));
+        start = found + last - first + 1;
+        first = last + 1;
+      end
       env.report.check(wrong == 0, $sformatf(
-                       "%0d of %0d received GCC bytes differ from the sent stream from byte %0d",
-                       wrong, scoreboard.gcc_out.size(), start));
-      env.report.note($sformatf("end to end: %0d GCC bytes received in order from sent byte %0d",
-                                scoreboard.gcc_out.size(), start));
+                       "%0d of %0d received GCC bytes differ from the sent stream and the model",
+                       wrong, scoreboard.gcc_out.size()));
+      if (residual != 0)
+        env.report.note($sformatf("%0d received GCC bytes keep residual errors, as in the model",
+                                  residual));
     endfunction
 
-    // Received GCC bytes against the output frames with drops, aligned on runs of bytes
+    // Received GCC bytes in order within the bytes of the output frames, and every
+    // byte of those frames received or counted in GCC_DROP. Drops can fall anywhere
+    // in a frame, because its bytes reach the FIFO over more than one cycle.
     function void check_gcc_lossy();
       logic [7:0] expected[$];
       logic [7:0] got[$];
       int at;
-      int missing;
-      int wrong;
+      int found;
+      int gaps;
+      int gap_longest;
       longint drops;
       expected = predictor.gcc_all;
       got = scoreboard.gcc_out;
       at = 0;
-      missing = 0;
-      wrong = 0;
+      found = 0;
+      gaps = 0;
+      gap_longest = 0;
       foreach (got[k]) begin
-        int run;
-        int skip;
-        run = got.size() - k < 16 ? got.size() - k : 16;
-        skip = -1;
-        for (int s = 0; at + s + run <= expected.size() && skip < 0; s++) begin
-          bit same;
-          same = 1'b1;
-          for (int n = 0; n < run && same; n++) same = expected[at+s+n] == got[k+n];
-          if (same) skip = s;
+        int from;
+        from = at;
+        while (at < expected.size() && expected[at] != got[k]) at++;
+        if (at == expected.size()) break;
+        if (at > from) begin
+          gaps++;
+          if (at - from > gap_longest) gap_longest = at - from;
         end
-        if (skip < 0) begin
-          wrong++;
-          continue;
-        end
-        missing += skip;
-        at += skip + 1;
+        at++;
+        found++;
       end
       drops = 0;
       foreach (counter_reads[REG_GCC_DROP][i]) if (i > 0) drops += counter_reads[REG_GCC_DROP][i];
-      env.report.check(wrong == 0, $sformatf("%0d received GCC bytes not in the output frames", wrong));
-      env.report.check(drops > 0 && missing <= drops, $sformatf(
-                       "GCC overflow: %0d bytes missing between received bytes, GCC_DROP counted %0d",
-                       missing, drops));
+      env.report.check(found == got.size(), $sformatf(
+                       "%0d of %0d received GCC bytes not in order in the output frames",
+                       got.size() - found, got.size()));
+      env.report.check(drops > 0, "GCC overflow: GCC_DROP counted nothing");
+      env.report.check(longint'(got.size()) + drops == longint'(expected.size()), $sformatf(
+                       "GCC overflow: %0d bytes in the output frames, %0d received and %0d counted in GCC_DROP",
+                       expected.size(), got.size(), drops));
       env.report.note($sformatf(
-                      "GCC overflow: %0d bytes received, %0d missing in between, GCC_DROP %0d, %0d not yet received",
-                      got.size(), missing, drops, expected.size() - at));
+                      "GCC overflow: %0d bytes in the output frames, %0d received, GCC_DROP %0d, %0d gaps, longest %0d",
+                      expected.size(), got.size(), drops, gaps, gap_longest));
     endfunction
 
     // Close the m_client and m_gcc comparisons

@@ -979,6 +979,137 @@ module tb_top_rx;
     env.report.check(locks >= 3, $sformatf("%0d locks, expected 3", locks));
   endfunction
 
+  // Client word of a slot of a transmit frame, taken from tx_line_data
+  function automatic client_t sent_slot(int counter, int slot);
+    client_t word;
+    int start;
+    start = line.frame_start[counter];
+    for (int n = 0; n < CLIENT_W; n++) begin
+      int info_bit;
+      int k;
+      line_t sent;
+      info_bit = OH_BITS + CLIENT_W * slot + n;
+      k = info_bit / INFO_W;
+      sent = line.tx_seen[start+k];
+      word[n] = sent[line_bit_of(info_bit % INFO_W)] ^ env.model.scramble_mask[k][info_bit % INFO_W];
+    end
+    return word;
+  endfunction
+
+  // DR-4: after every lock the first frame on m_client is the block after the primer
+  function automatic void check_primer_skipped(int w);
+    longint syncs[$];
+    syncs = rx_env.predictor.aligner.sync_cycles;
+    foreach (syncs[i]) begin
+      int primer;
+      int first;
+      int beat;
+      int wrong;
+      int rx_cycle;
+      int latency;
+      primer = -1;
+      foreach (line.frame_start[counter]) if (line.frame_start[counter] == syncs[i]) primer = counter;
+      env.report.check(primer >= 0 && line.frame_start.exists(primer + 1), $sformatf(
+                       "lock %0d: no transmit frame starts at the sync marker in cycle %0d", i + 1,
+                       syncs[i]));
+      if (primer < 0 || !line.frame_start.exists(primer + 1)) continue;
+      first = primer + 1;
+
+      // Find the first word on m_client after the sync marker
+      beat = -1;
+      foreach (rx_env.scoreboard.out_beats[b])
+        if (rx_env.scoreboard.out_beats[b].cycle > syncs[i]) begin
+          beat = b;
+          break;
+        end
+      env.report.check(beat >= 0 && beat + int'(SLOTS_PER_FRAME) <= rx_env.scoreboard.out_beats.size(),
+                       $sformatf("lock %0d: fewer than %0d words on m_client after the sync marker",
+                                 i + 1, SLOTS_PER_FRAME));
+      if (beat < 0 || beat + int'(SLOTS_PER_FRAME) > rx_env.scoreboard.out_beats.size()) continue;
+
+      // Compare the whole first frame with the slots of the frame after the primer
+      wrong = 0;
+      for (int j = 0; j < SLOTS_PER_FRAME; j++)
+      if (rx_env.scoreboard.out_beats[beat+j].data != sent_slot(first, j)) wrong++;
+      env.report.check(rx_env.scoreboard.out_beats[beat].data != sent_slot(primer, 0), $sformatf(
+                       "lock %0d: slot 0 of primer frame %0d delivered", i + 1, primer));
+      env.report.check(wrong == 0, $sformatf(
+                       "lock %0d: %0d of the first %0d words on m_client differ from the slots of frame %0d",
+                       i + 1, wrong, SLOTS_PER_FRAME, first));
+
+      // The first word is on time
+      rx_cycle = line.frame_start[first] + OH_BITS / INFO_W +
+          (line.frame_offset[first] + line_bit_of(OH_BITS % INFO_W)) / LINE_W;
+      latency = rx_env.scoreboard.out_beats[beat].cycle - rx_cycle;
+      env.report.check(latency <= 320 * w + PORT_LAT_LIMIT, $sformatf(
+                       "lock %0d: first word of frame %0d after %0d cycles, limit %0d", i + 1, first,
+                       latency, 320 * w + PORT_LAT_LIMIT));
+      env.report.note($sformatf(
+                      "lock %0d: sync on frame %0d in cycle %0d, m_client starts with frame %0d in cycle %0d, latency %0d",
+                      i + 1, primer, syncs[i], first, rx_env.scoreboard.out_beats[beat].cycle,
+                      latency));
+    end
+    env.report.check(syncs.size() >= 3, $sformatf("%0d locks, expected 3", syncs.size()));
+  endfunction
+
+  // First frame after a lock from reset, after RX_SRST and after loss of frame
+  task automatic test_rx_first_frame();
+    int w;
+    int window;
+    int drops;
+    logic [31:0] value;
+    w = 3;
+    window = w;
+    watchdog_cycles = 60 * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          chan == CHAN_1X400;
+          ratio_code == 1;
+          burst_length == 0;
+          gcc_overflow == 0;
+          valid_percent == 100;
+        } == 0)
+      env.abort("scenario constraints failed");
+    line.keep_words = 1'b1;
+    start_e2e(rx_env.scenario, w);
+    rx_env.scoreboard.check_latency = 1'b1;
+    wait_output_frames(2, (w + 8) * FRAME_WORDS);
+
+    // Re-lock after a receive soft reset
+    wait_output_phase(100 + line_random.below(100));
+    rx_reset(1'b1);
+    env.wait_cycles(50 + line_random.below(FRAME_WORDS));
+    rx_reset(1'b0);
+    env.report.note($sformatf("RX_SRST released in cycle %0d", vif.cycle));
+    wait_output_frames(2, (w + 8) * FRAME_WORDS);
+
+    // Re-lock after loss of frame
+    env.wait_phase(150);
+    line.channel.offset = (line.channel.offset + 1 + line_random.below(LINE_W - 1)) % LINE_W;
+    env.report.note($sformatf("offset moved to %0d in cycle %0d", line.channel.offset, vif.cycle));
+    env.wait_frames(6);
+    wait_output_frames(2, (w + 8) * FRAME_WORDS);
+
+    // Compare the ports, not the counters
+    set_error_ratio(0.0);
+    wait_output_frames(1, 3 * FRAME_WORDS);
+    env.client.enabled = 1'b0;
+    env.gcc.enabled = 1'b0;
+    drops = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      env.apb.read(REG_TX_DROP + 12'(4 * ch), value);
+      drops += int'(value);
+    end
+    env.wait_cycles(2 * FRAME_WORDS);
+    rx_env.predicting = 1'b0;
+    rx_env.check_ports();
+    rx_env.check_end_to_end(1'b0, drops);
+    rx_env.check_gcc_end_to_end();
+    check_primer_skipped(w);
+    env.report.note($sformatf("%0d words predicted during RX_SRST, none expected on m_client",
+                              rx_env.scoreboard.held_words));
+  endtask
+
   // GCC end to end with backpressure, then with overflow
   task automatic test_rx_gcc();
     int w;
@@ -986,7 +1117,7 @@ module tb_top_rx;
     int mode;
     w = 2;
     window = w;
-    watchdog_cycles = 40 * FRAME_WORDS;
+    watchdog_cycles = 50 * FRAME_WORDS;
     if (rx_env.scenario.randomize() with {
           w == window;
           ratio_code == 1;
@@ -1016,6 +1147,12 @@ module tb_top_rx;
     wait_output_frames(8, 10 * FRAME_WORDS);
     wait_output_phase(150);
     rx_env.read_counters();
+
+    // Stop the GCC source and drain, so that the last GCC_DROP read counts every drop
+    env.gcc.enabled = 1'b0;
+    env.gcc_sink.ready_percent = 100;
+    env.report.note($sformatf("GCC source stopped and m_gcc drained from cycle %0d", vif.cycle));
+    wait_output_frames(w + 6, (w + 10) * FRAME_WORDS);
     finish_e2e(1'b0, 1);
   endtask
 
@@ -1109,6 +1246,7 @@ module tb_top_rx;
         "rx_relock_1e-3": test_rx_relock(2);
         "rx_relock_2e-3": test_rx_relock(3);
         "rx_gcc_e2e": test_rx_gcc();
+        "rx_first_frame": test_rx_first_frame();
         "rx_w_change_6_2": test_rx_w_change();
         default: $fatal(1, "tb_top_rx: unknown test %s", test_name);
       endcase
