@@ -505,12 +505,13 @@ package acf_tb_rx_pkg;
       open_group = 0;
     endfunction
 
-    // Bytes still queued when RX_SRST empties the FIFO, except the offered one, which
-    // may leave later, so all of them become optional
+    // RX_SRST empties the FIFO except a byte already offered, so only the oldest
+    // byte may still leave
     function void empty_gcc_fifo();
       if (gcc.size() == 0) return;
       gcc_groups++;
-      foreach (gcc[i]) gcc[i].group = -gcc_groups;
+      gcc[0].group = -gcc_groups;
+      gcc = gcc[0:0];
     endfunction
 
     // One receive cycle: shadows, aligner, core, deframer

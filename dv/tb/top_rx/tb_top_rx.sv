@@ -954,7 +954,25 @@ module tb_top_rx;
     rx_env.read_counters();
     finish_e2e(1'b0, 1);
     check_first_frames();
+    note_frames_started();
   endtask
+
+  // RX_FRAMES reads beside the frames whose output started, cut frames included
+  function automatic void note_frames_started();
+    string values;
+    values = "";
+    for (int i = 1; i < rx_env.counter_reads[REG_RX_FRAMES].size(); i++) begin
+      int started;
+      started = 0;
+      foreach (rx_env.predictor.frame_starts[f])
+      if (rx_env.predictor.frame_starts[f] > rx_env.counter_cycles[REG_RX_FRAMES][i-1] &&
+          rx_env.predictor.frame_starts[f] <= rx_env.counter_cycles[REG_RX_FRAMES][i])
+        started++;
+      values = {values, $sformatf(" %0d/%0d", started, rx_env.counter_reads[REG_RX_FRAMES][i])};
+    end
+    env.report.note($sformatf("RX_FRAMES against frames started at the window output (started/read):%s",
+                              values));
+  endfunction
 
   // The first frame delivered after each lock is the block after the primer
   function automatic void check_first_frames();
