@@ -447,7 +447,8 @@ recurrence.
 ``m_client_tuser`` is high on every word of a frame whose codeword set still
 held a nonzero syndrome after its last decode. The uncorrectable count of the
 frame is the number of such codewords. It goes to the counter and to BEI when
-the frame finishes output.
+the frame finishes output, and RX_FRAMES counts the frame at the same time. A
+frame cut short by loss of frame or RX_SRST is not counted.
 With receive FEC bypass the receiver still decodes and counts, and it outputs
 the received data uncorrected.
 
@@ -455,7 +456,10 @@ Received GCC bytes are written into a 512-byte FIFO on ``m_gcc`` in order as
 each frame is output, also for a frame with uncorrectable codewords. The 512
 bytes include the byte offered on ``m_gcc``, and a byte taken in the same
 cycle does not make room for a write. A byte that finds the FIFO full is
-dropped and counted. A GCC count above 256 is taken as 256.
+dropped and counted. A GCC count above 256 is taken as 256. The bytes of a
+frame are written one a cycle from the cycle after its row pair 1 is output,
+and all of them are written even when loss of frame cuts the frame short
+later. RX_SRST stops the writes.
 
 The frame counter of every output frame is compared with the counter of the
 previous output frame plus one. Three mismatches in a row declare loss of
@@ -622,7 +626,7 @@ effect in the next cycle.
      - RC
      - 
      - 0
-     - Frames output
+     - Frames output, counted when the frame finishes output
    * - 0x060..0x06C
      - UNDERRUN0..3
      - RC

@@ -16,7 +16,6 @@ module acf_counters
     input  logic                                      bei_valid,
     input  logic [      OH_BEI_W-1:0]                 bei,
     input  logic [    PRBS_INC_W-1:0]                 prbs_err,
-    input  logic                                      frame_start,
     input  logic [      CHANNELS-1:0]                 underrun,
     input  logic [      CHANNELS-1:0][DROP_INC_W-1:0] drop_count,
     input  logic [      COUNTERS-1:0]                 clear,
@@ -116,7 +115,7 @@ module acf_counters
   ) u_rx_frames (
       .clk(clk),
       .rst_n(rst_n),
-      .increment(frame_start),
+      .increment(uncorr_valid),
       .clear(clear[CNT_RX_FRAMES]),
       .value(value[CNT_RX_FRAMES])
   );

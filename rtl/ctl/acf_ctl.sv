@@ -217,7 +217,6 @@ module acf_ctl
       .bei_valid(deframer_ctl_bei_valid),
       .bei(deframer_ctl_bei),
       .prbs_err(line_ctl_prbs_err),
-      .frame_start(deframer_ctl_frame_start),
       .underrun(client_ctl_underrun),
       .drop_count(client_ctl_drop_count),
       .clear(counter_clear),

@@ -320,7 +320,10 @@ module tb_ctl;
           amount = random.range(1, max_value);
           line_ctl_prbs_err = PRBS_INC_W'(amount);
         end
-        SRC_RX_FRAMES: deframer_ctl_frame_start = 1'b1;
+        SRC_RX_FRAMES: begin
+          amount = 0;
+          core_ctl_uncorr_valid = 1'b1;
+        end
         default: begin
           if (s < SRC_TX_DROP0) begin
             client_ctl_underrun[s-SRC_UNDERRUN0] = 1'b1;
@@ -332,6 +335,9 @@ module tb_ctl;
       endcase
       offered[s] += amount;
     end
+
+    // Count a frame for every finished output, the uncorrectable count with it
+    offered[SRC_RX_FRAMES] += int'(core_ctl_uncorr_valid);
   endtask
 
   task automatic clear_counter_inputs();
