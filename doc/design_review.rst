@@ -37,7 +37,7 @@ that would fail on the old plan. A test that does not exist yet is marked
      - The first block after lock has no previous block, so its row codewords were delivered undecoded, with about 60 errors at 1e-3.
      - Corrupted frame at every lock
      - The first block after sync only primes the column partials and is never output.
-     - ``syn_gen_random`` checks that the primer block writes nothing, and ``rx_model_flush`` that the first delivered frame is the second block after sync in the model. ``dec_core_relock`` checks loss of frame and soft reset in mid-frame and the next lock against the model at the RTL. The top-level ``rx_relock_*`` tests are known failures, see the README
+     - ``syn_gen_random`` checks that the primer block writes nothing, and ``rx_model_flush`` that the first delivered frame is the second block after sync in the model. ``dec_core_relock`` checks loss of frame and soft reset in mid-frame and the next lock against the model at the RTL. At the top level, ``rx_first_frame`` locks from reset, after RX_SRST and after a loss of frame, and checks that the first 300 client words each time are the slots of the frame after the sync frame, taken from the line
    * - DR-5
      - Raising W during a catch-up needed 2,265 row pairs of a 2,048-row-pair delay line (6 to 5 to 6), and 4 to 2 to 3 left the latency 618 cycles above target.
      - Data loss and duplication
