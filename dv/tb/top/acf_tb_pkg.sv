@@ -344,12 +344,15 @@ package acf_tb_pkg;
     acf_tb_random random;
     int valid_percent;
     bit enabled;
+    // Bytes still to offer, or -1 for no limit
+    int budget;
 
     function new(tb_vif_t vif_in, int seed);
       vif = vif_in;
       random = new(seed);
       valid_percent = 30;
       enabled = 1'b0;
+      budget = -1;
     endfunction
 
     task run();
@@ -359,9 +362,10 @@ package acf_tb_pkg;
         bit fired;
         @(posedge vif.clk);
         fired = vif.s_gcc_tvalid && vif.s_gcc_tready;
+        if (fired && budget > 0) budget--;
         @(negedge vif.clk);
         if (vif.s_gcc_tvalid && !fired) continue;
-        vif.s_gcc_tvalid = enabled && random.percent(valid_percent);
+        vif.s_gcc_tvalid = enabled && budget != 0 && random.percent(valid_percent);
         vif.s_gcc_tdata  = 8'(random.next());
       end
     endtask
@@ -459,6 +463,8 @@ package acf_tb_pkg;
     count_event_t drops[$];
     int details;
     int observed_slots[];
+    // Set when rx_line_data carries the line, so that m_client may run
+    bit line_looped;
 
     function new(acf_tb_log log_in, acf_tb_report report_in, acf_bch code, acf_tx_model tx_model);
       log = log_in;
@@ -1126,7 +1132,8 @@ package acf_tb_pkg;
       end
       check_reset_output(epochs);
       check_counters();
-      report.check(log.m_client_beats == 0, $sformatf(
+      if (!line_looped)
+        report.check(log.m_client_beats == 0, $sformatf(
                    "m_client_tvalid high in %0d cycles with no receive line", log.m_client_beats));
       report.check(log.reset_port_errors == 0, $sformatf(
                    "%0d cycles with a handshake signal high during rst_n", log.reset_port_errors));

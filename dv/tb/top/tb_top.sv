@@ -6,7 +6,10 @@ module tb_top;
 
   import acf_pkg::*;
   import acf_model_pkg::*;
+  import acf_rx_model_pkg::*;
   import acf_tb_pkg::*;
+  import acf_tb_rx_pkg::*;
+  import acf_tb_top_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 40000;
 
@@ -44,399 +47,39 @@ module tb_top;
       .rx_line_data(vif.rx_line_data)
   );
 
+  // Halves of the one environment, under the names that the tests use
+  acf_tb_top_env top_env;
   acf_tb_env env;
+  acf_tb_rx_env rx_env;
   string test_name;
   int seed;
+  int watchdog_cycles;
+  bit receive_test;
 
-  // Random client traffic in one channelization
-  task automatic test_tx_traffic(logic [1:0] chan, logic [CHAN_W-1:0] dests[$], int valid_percent,
-                                 int frames);
-    env.tx_start(chan);
-    env.client.dests = dests;
-    env.client.valid_percent = valid_percent;
-    env.client.enabled = 1'b1;
-    env.gcc.valid_percent = 30;
-    env.gcc.enabled = 1'b1;
-    for (int f = 0; f < frames; f++) begin
-      env.wait_frames(1);
-      env.report.note($sformatf("frame %0d sent", f));
-    end
-    env.tx_finish();
-  endtask
-
-  // Transmit FEC bypass for a few frames
-  task automatic test_tx_bypass();
-    env.tx_start(CHAN_1X400);
-    env.client.enabled = 1'b1;
-    env.wait_frames(3);
-    env.report.note("FEC bypass on");
-    env.apb.write(REG_TX_CFG, 32'h4);
-    env.wait_frames(3);
-    env.report.note("FEC bypass off");
-    env.apb.write(REG_TX_CFG, 32'h0);
-    env.wait_frames(3);
-    env.tx_finish();
-  endtask
-
-  // GCC bytes faster than a frame can carry, so s_gcc_tready must drop
-  task automatic test_tx_gcc();
-    env.tx_start(CHAN_1X400);
-    env.client.enabled = 1'b1;
-    env.gcc.valid_percent = 95;
-    env.gcc.enabled = 1'b1;
-    env.wait_frames(8);
-    env.report.note("GCC source slowed down");
-    env.gcc.valid_percent = 40;
-    env.wait_frames(4);
-    env.report.check(env.log.gcc_stalls.size() > 0, "s_gcc_tready never went low under overload");
-    env.report.note(
-        $sformatf(
-        "%0d GCC bytes, %0d stall cycles", env.log.gcc_beats.size(), env.log.gcc_stalls.size()));
-    env.tx_finish();
-  endtask
-
-  // Line PRBS31 generator on and off
-  task automatic test_tx_prbs();
-    env.tx_start(CHAN_1X400);
-    env.client.enabled = 1'b1;
-    env.wait_frames(2);
-    env.report.note("PRBS generator on");
-    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_PRBS_GEN);
-    env.wait_frames(3);
-    env.report.note("PRBS generator off");
-    env.apb.write(REG_LINE_CFG, 32'h0);
-    env.wait_frames(2);
-    env.tx_finish();
-  endtask
-
-  // Error insertion by ratio, with gap changes and the lower limit
-  task automatic test_tx_err_ratio();
-    env.tx_start(CHAN_1X400);
-    env.client.enabled = 1'b1;
-    env.wait_frames(2);
-    env.report.note("error ratio 1/100");
-    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_ERR_RATIO);
-    env.wait_frames(2);
-    env.report.note("error gap 777");
-    env.apb.write(REG_ERR_GAP, 32'd777);
-    env.wait_frames(2);
-    env.report.note("error gap 10, taken as 100");
-    env.apb.write(REG_ERR_GAP, 32'd10);
-    env.wait_frames(2);
-    env.report.note("error insertion off");
-    env.apb.write(REG_LINE_CFG, 32'h0);
-    env.wait_frames(2);
-    env.tx_finish();
-  endtask
-
-  function automatic logic [31:0] burst_value(int pos, int len, int word);
-    return {9'(word), 11'(len), 1'b0, 11'(pos)};
-  endfunction
-
-  // Error bursts, clipped at the word end, combined with the ratio
-  task automatic test_tx_err_burst();
-    env.tx_start(CHAN_1X400);
-    env.client.enabled = 1'b1;
-    env.apb.write(REG_ERR_BURST, burst_value(1200, 300, 5));
-    env.wait_frames(2);
-    env.report.note("burst at word 5, clipped at bit 1279");
-    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_ERR_BURST);
-    env.wait_frames(2);
-    env.report.note("burst of the whole of word 319");
-    env.apb.write(REG_ERR_BURST, burst_value(0, 2047, 319));
-    env.wait_frames(2);
-    env.report.note("burst and ratio together on word 17");
-    env.apb.write(REG_ERR_GAP, 32'd1000);
-    env.apb.write(REG_ERR_BURST, burst_value(0, 700, 17));
-    env.apb.write(REG_LINE_CFG, (32'h1 << LINE_ERR_BURST) | (32'h1 << LINE_ERR_RATIO));
-    env.wait_frames(2);
-    env.report.note("burst at word 400, never sent");
-    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_ERR_BURST);
-    env.apb.write(REG_ERR_BURST, burst_value(10, 20, 400));
-    env.wait_frames(2);
-    env.apb.write(REG_LINE_CFG, 32'h0);
-    env.wait_frames(1);
-    env.tx_finish();
-  endtask
-
-  // Words for channels that the mode does not carry
-  task automatic test_tx_inactive();
-    test_tx_traffic(CHAN_2X200, '{2'd0, 2'd1, 2'd0, 2'd1, 2'd2, 2'd3}, 95, 8);
-  endtask
-
-  // Channelization changes with full FIFOs and words for dropped channels still arriving
-  task automatic test_tx_chan_change();
-    env.tx_start(CHAN_2X200);
-    env.client.dests = '{2'd0, 2'd1};
-    env.client.valid_percent = 100;
-    env.client.enabled = 1'b1;
-    env.gcc.enabled = 1'b1;
-    env.wait_frames(3);
-    env.report.note("change to 1x400G");
-    env.apb.write(REG_TX_CFG, CHAN_1X400);
-    env.wait_frames(6);
-    env.report.note("change to 4x100G");
-    env.client.dests = '{2'd0, 2'd1, 2'd2, 2'd3};
-    env.apb.write(REG_TX_CFG, CHAN_4X100);
-    env.wait_frames(6);
-    env.report.note("change to 2x200G");
-    env.apb.write(REG_TX_CFG, CHAN_2X200);
-    env.wait_frames(6);
-    env.tx_finish();
-  endtask
-
-  // Transmit soft reset in mid-traffic, then a transfer in the first cycle after it
-  task automatic test_tx_srst();
-    int release_cycle;
-    int first_client;
-    int first_gcc;
-    env.tx_start(CHAN_2X200);
-    env.client.dests = '{2'd0, 2'd1};
-    env.client.valid_percent = 90;
-    env.client.enabled = 1'b1;
-    env.gcc.valid_percent = 50;
-    env.gcc.enabled = 1'b1;
-    env.wait_frames(4, 100);
-
-    // Keep both sources valid across the reset
-    env.client.valid_percent = 100;
-    env.gcc.valid_percent = 100;
-    env.wait_cycles(4);
-    env.report.note("TX_SRST set in mid-frame");
-    env.tx_reset(1'b1);
-    env.wait_cycles(40);
-    env.report.check(vif.s_client_tready === 1'b0 && vif.s_gcc_tready === 1'b0,
-                     "tready high during TX_SRST");
-    env.tx_reset(1'b0);
-    release_cycle = env.log.apb[$].cycle;
-    env.wait_cycles(10);
-    first_client = -1;
-    first_gcc = -1;
-    foreach (env.log.client_beats[i])
-      if (env.log.client_beats[i].cycle > release_cycle) begin
-        first_client = env.log.client_beats[i].cycle;
-        break;
-      end
-    foreach (env.log.gcc_beats[i])
-      if (env.log.gcc_beats[i].cycle > release_cycle) begin
-        first_gcc = env.log.gcc_beats[i].cycle;
-        break;
-      end
-    env.report.check(first_client == release_cycle + 2, $sformatf(
-                     "first s_client transfer after the reset in cycle %0d, expected %0d",
-                     first_client,
-                     release_cycle + 2
-                     ));
-    env.report.check(first_gcc == release_cycle + 2, $sformatf(
-                     "first s_gcc transfer after the reset in cycle %0d, expected %0d",
-                     first_gcc,
-                     release_cycle + 2
-                     ));
-    env.client.valid_percent = 90;
-    env.gcc.valid_percent = 50;
-    env.wait_frames(4);
-    env.tx_finish();
-  endtask
-
-  // Register file: reset values, masks, byte strobes, RC, RW1C and unmapped addresses
-  task automatic test_apb_regs();
-    logic [11:0] rw_regs[$];
-    logic [11:0] unmapped[$];
-    logic [31:0] value;
-    logic [31:0] pattern;
-    acf_tb_random random;
-    random = new(seed);
-    rw_regs = '{
-        REG_TX_CFG,
-        REG_RX_CFG,
-        REG_ALIGN_CFG,
-        REG_LINE_CFG,
-        REG_ERR_GAP,
-        REG_ERR_BURST,
-        REG_IRQ_MASK
-    };
-    unmapped = '{12'h02C, 12'h058, 12'h05C, 12'h080, 12'h100, 12'h7FC, 12'hFFC};
-
-    // Reset values
-    env.report.note("reset values");
-    env.apb.read(REG_ID, value);
-    env.report.check(value == ID_VALUE, $sformatf("ID 0x%08h", value));
-    env.apb.read(REG_CTRL, value);
-    env.report.check(value == 32'h0, $sformatf("CTRL reset value 0x%08h", value));
-    env.tx_reset(1'b1);
-    foreach (rw_regs[i]) begin
-      env.apb.read(rw_regs[i], value);
-      env.report.check(value == reset_value(rw_regs[i]), $sformatf(
-                       "reset value of 0x%03h: 0x%08h, expected 0x%08h",
-                       rw_regs[i],
-                       value,
-                       reset_value(
-                           rw_regs[i]
-                       )
-                       ));
-    end
-    for (logic [11:0] addr = REG_CORR_ONES; addr <= REG_RX_FRAMES; addr += 4) begin
-      env.apb.read(addr, value);
-      env.report.check(value == 32'h0, $sformatf("counter 0x%03h after reset: %0d", addr, value));
-    end
-    env.apb.read(REG_IRQ_STATUS, value);
-    env.report.check((value & ~(32'h1 << IRQ_UNDERRUN)) == 32'h0, $sformatf(
-                     "IRQ_STATUS after reset 0x%08h", value));
-    env.apb.read(REG_STATUS, value);
-    env.report.check(value[31:16] == 16'h0 && value[1:0] == ALIGN_HUNT && !value[2], $sformatf(
-                     "STATUS after reset 0x%08h", value));
-    env.clear_tx_counters();
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      env.apb.read(REG_UNDERRUN + 12'(4 * ch), value);
-      env.report.check(value == 32'h0, $sformatf(
-                       "UNDERRUN%0d not cleared by its read: %0d", ch, value));
-    end
-
-    // Writable bits of every RW register
-    env.report.note("RW masks");
-    foreach (rw_regs[i]) begin
-      pattern = random.next();
-      for (int k = 0; k < 3; k++) begin
-        logic [31:0] data;
-        data = k == 0 ? 32'hFFFF_FFFF : (k == 1 ? 32'h0 : pattern);
-        env.apb.write(rw_regs[i], data);
-        env.apb.read(rw_regs[i], value);
-        env.report.check(value == (data & write_mask(rw_regs[i])), $sformatf(
-                         "0x%03h wrote 0x%08h read 0x%08h", rw_regs[i], data, value));
-      end
-      env.apb.write(rw_regs[i], reset_value(rw_regs[i]));
-    end
-    env.apb.write(REG_CTRL, 32'hFFFF_FFFF);
-    env.apb.read(REG_CTRL, value);
-    env.report.check(value == 32'h3, $sformatf("CTRL wrote all ones read 0x%08h", value));
-    env.apb.write(REG_CTRL, 32'h1);
-    env.apb.write(REG_ID, 32'h0);
-    env.apb.read(REG_ID, value);
-    env.report.check(value == ID_VALUE, "ID changed by a write");
-
-    // Byte strobes
-    env.report.note("byte strobes");
-    env.apb.write(REG_ERR_BURST, 32'h0);
-    env.apb.write(REG_ERR_BURST, 32'hFFFF_FFFF, 4'b0101);
-    env.apb.read(REG_ERR_BURST, value);
-    env.report.check(value == (32'h00FF_00FF & write_mask(REG_ERR_BURST)), $sformatf(
-                     "ERR_BURST after a strobed write 0x%08h", value));
-    env.apb.write(REG_ERR_BURST, 32'h1234_5678, 4'b1010);
-    env.apb.read(REG_ERR_BURST, value);
-    env.report.check(value == ((32'h12FF_56FF) & write_mask(REG_ERR_BURST)), $sformatf(
-                     "ERR_BURST after a second strobed write 0x%08h", value));
-    env.apb.write(REG_ERR_BURST, 32'h0);
-
-    // Unmapped addresses
-    env.report.note("unmapped addresses");
-    foreach (unmapped[i]) begin
-      env.apb.write(unmapped[i], 32'hFFFF_FFFF);
-      env.apb.read(unmapped[i], value);
-    end
-    foreach (rw_regs[i]) begin
-      env.apb.read(rw_regs[i], value);
-      env.report.check(value == reset_value(rw_regs[i]), $sformatf(
-                       "0x%03h changed to 0x%08h by an unmapped write", rw_regs[i], value));
-    end
-
-    // Fill words set IRQ bit 2 and count underruns
-    env.report.note("RC and RW1C with fill words and drops");
-    env.tx_reset(1'b0);
-    env.client.dests = '{2'd0, 2'd0, 2'd3};
-    env.client.valid_percent = 20;
-    env.client.enabled = 1'b1;
-    env.wait_phase(0);
-    env.wait_frames(2);
-    env.client.enabled = 1'b0;
-    env.wait_cycles(8);
-    env.tx_reset(1'b1);
-    env.wait_cycles(8);
-    env.apb.read(REG_IRQ_STATUS, value);
-    env.report.check(value == ((32'h1 << IRQ_UNDERRUN) | (32'h1 << IRQ_TX_DROP)), $sformatf(
-                     "IRQ_STATUS after fill words and drops 0x%08h", value));
-    env.report.check(vif.irq === 1'b0, "irq high with IRQ_MASK zero");
-    env.apb.write(REG_IRQ_MASK, 32'h1 << IRQ_UNDERRUN);
-    env.wait_cycles(2);
-    env.report.check(vif.irq === 1'b1, "irq low with an enabled status bit");
-    env.apb.write(REG_IRQ_STATUS, 32'h0);
-    env.apb.read(REG_IRQ_STATUS, value);
-    env.report.check(value[IRQ_UNDERRUN] && value[IRQ_TX_DROP],
-                     "IRQ_STATUS cleared by writing zero");
-    env.apb.write(REG_IRQ_STATUS, 32'h1 << IRQ_UNDERRUN);
-    env.apb.read(REG_IRQ_STATUS, value);
-    env.report.check(value == (32'h1 << IRQ_TX_DROP), $sformatf(
-                     "IRQ_STATUS after clearing bit 2: 0x%08h", value));
-    env.wait_cycles(2);
-    env.report.check(vif.irq === 1'b0, "irq high after its status bit was cleared");
-    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-    env.apb.read(REG_IRQ_STATUS, value);
-    env.report.check(value == 32'h0, $sformatf("IRQ_STATUS after clearing all 0x%08h", value));
-    env.apb.write(REG_IRQ_MASK, 32'h0);
-
-    // RC counters hold their count until read, then read zero
-    env.clear_tx_counters();
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      env.apb.read(REG_TX_DROP + 12'(4 * ch), value);
-      env.report.check(value == 32'h0, $sformatf(
-                       "TX_DROP%0d not cleared by its read: %0d", ch, value));
-    end
-    env.report.note("checking the transmit line against the model");
-    env.scoreboard.check_all(env.log.apb[$].cycle);
-
-    // Reset the block in mid-traffic and read in its first cycle out of reset
-    env.report.note("rst_n in mid-traffic");
-    env.apb.write(REG_TX_CFG, CHAN_2X200);
-    env.apb.write(REG_ERR_GAP, 32'd555);
-    env.tx_reset(1'b0);
-    env.client.dests = '{2'd0, 2'd1};
-    env.client.valid_percent = 90;
-    env.client.enabled = 1'b1;
-    env.gcc.enabled = 1'b1;
-    env.wait_frames(1);
-    env.clock_reset.reset(3);
-    env.apb.read(REG_ID, value);
-    env.report.check(env.log.apb[$].cycle == env.log.reset_release, $sformatf(
-                     "first access after rst_n completed in cycle %0d, block out of reset from %0d",
-                     env.log.apb[$].cycle,
-                     env.log.reset_release
-                     ));
-    env.report.check(value == ID_VALUE, $sformatf(
-                     "ID read in the first cycle after rst_n: 0x%08h", value));
-    foreach (rw_regs[i]) begin
-      env.apb.read(rw_regs[i], value);
-      env.report.check(value == reset_value(rw_regs[i]), $sformatf(
-                       "0x%03h after rst_n: 0x%08h", rw_regs[i], value));
-    end
-    env.apb.read(REG_CTRL, value);
-    env.report.check(value == 32'h0, $sformatf("CTRL after rst_n: 0x%08h", value));
-    env.client.enabled = 1'b0;
-    env.gcc.enabled = 1'b0;
-    env.wait_cycles(20);
-    env.report.check(env.log.reset_port_errors == 0, "handshake signal high during rst_n");
-  endtask
+`include "tb_top_tx_tests.svh"
+`include "tb_top_rx_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tx_400g";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_top %s: seed %0d", test_name, seed);
-    env = new(vif, seed, test_name);
-    env.start();
+    watchdog_cycles = WATCHDOG_CYCLES;
+    receive_test = test_name.len() > 3 && test_name.substr(0, 2) == "rx_";
+    top_env = new(vif, seed, test_name);
+    env = top_env.tx;
+    rx_env = top_env.rx;
 
-    case (test_name)
-      "tx_400g": test_tx_traffic(CHAN_1X400, '{2'd0}, 85, 10);
-      "tx_200g": test_tx_traffic(CHAN_2X200, '{2'd0, 2'd1}, 90, 10);
-      "tx_100g": test_tx_traffic(CHAN_4X100, '{2'd0, 2'd1, 2'd2, 2'd3}, 95, 10);
-      "tx_bypass": test_tx_bypass();
-      "tx_gcc": test_tx_gcc();
-      "tx_prbs": test_tx_prbs();
-      "tx_err_ratio": test_tx_err_ratio();
-      "tx_err_burst": test_tx_err_burst();
-      "tx_inactive": test_tx_inactive();
-      "tx_chan_change": test_tx_chan_change();
-      "tx_srst": test_tx_srst();
-      "apb_regs": test_apb_regs();
-      default: $fatal(1, "tb_top: unknown test %s", test_name);
-    endcase
+    // Loop the line back through the channel for the receive tests only
+    if (receive_test) begin
+      init_rx_tests();
+      fork
+        watch_line();
+      join_none
+    end
+    top_env.start(receive_test);
+
+    if (receive_test) run_rx_test(test_name);
+    else run_tx_test(test_name);
 
     $display("tb_top %s: %0d passed, %0d failed", test_name, env.report.passed, env.report.failed);
     if (env.report.failed != 0 || env.report.passed == 0) $fatal(1, "tb_top %s: failed", test_name);
@@ -445,9 +88,11 @@ module tb_top;
 
   // Stop a hung test
   initial begin
-    wait (env != null);
-    repeat (WATCHDOG_CYCLES) @(posedge vif.clk);
-    $fatal(1, "tb_top %s: watchdog expired after %0d cycles", test_name, WATCHDOG_CYCLES);
+    wait (top_env != null);
+    wait (vif.cycle >= watchdog_cycles);
+    $display("tb_top %s: %0d passed, %0d failed", test_name, env.report.passed,
+             env.report.failed + 1);
+    $fatal(1, "tb_top %s: watchdog expired after %0d cycles", test_name, watchdog_cycles);
   end
 
 endmodule

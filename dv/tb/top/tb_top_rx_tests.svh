@@ -1,16 +1,4 @@
-// Receive front-end testbench
-
-module tb_top_rx;
-
-  timeunit 1ns; timeprecision 10ps;
-
-  import acf_pkg::*;
-  import acf_model_pkg::*;
-  import acf_rx_model_pkg::*;
-  import acf_tb_pkg::*;
-  import acf_tb_rx_pkg::*;
-
-  localparam int WATCHDOG_CYCLES = 40000;
+// Receive tests of the top-level testbench
 
   // Marker to status change, with room for the polling interval
   localparam int STATE_DELAY = 24;
@@ -24,48 +12,9 @@ module tb_top_rx;
     logic irq;
   } poll_t;
 
-  acf_tb_if vif ();
-
-  acf_top dut (
-      .clk(vif.clk),
-      .rst_n(vif.rst_n),
-      .paddr(vif.paddr),
-      .psel(vif.psel),
-      .penable(vif.penable),
-      .pwrite(vif.pwrite),
-      .pwdata(vif.pwdata),
-      .pstrb(vif.pstrb),
-      .pprot(vif.pprot),
-      .prdata(vif.prdata),
-      .pready(vif.pready),
-      .pslverr(vif.pslverr),
-      .irq(vif.irq),
-      .s_client_tvalid(vif.s_client_tvalid),
-      .s_client_tready(vif.s_client_tready),
-      .s_client_tdata(vif.s_client_tdata),
-      .s_client_tdest(vif.s_client_tdest),
-      .m_client_tvalid(vif.m_client_tvalid),
-      .m_client_tdata(vif.m_client_tdata),
-      .m_client_tdest(vif.m_client_tdest),
-      .m_client_tuser(vif.m_client_tuser),
-      .s_gcc_tvalid(vif.s_gcc_tvalid),
-      .s_gcc_tready(vif.s_gcc_tready),
-      .s_gcc_tdata(vif.s_gcc_tdata),
-      .m_gcc_tvalid(vif.m_gcc_tvalid),
-      .m_gcc_tready(vif.m_gcc_tready),
-      .m_gcc_tdata(vif.m_gcc_tdata),
-      .tx_line_data(vif.tx_line_data),
-      .rx_line_data(vif.rx_line_data)
-  );
-
-  acf_tb_env env;
-  acf_tb_rx_env rx_env;
   acf_line_channel line;
   acf_channel channel;
   acf_tb_random line_random;
-  string test_name;
-  int seed;
-  int watchdog_cycles;
 
   int rx_srst_cycles;
   int m_client_in_srst;
@@ -1071,35 +1020,28 @@ module tb_top_rx;
     return value;
   endfunction
 
-  initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "rx_lock_offsets";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    $display("tb_top_rx %s: seed %0d", test_name, seed);
+  // Take the line handles and clear the port counts
+  function automatic void init_rx_tests();
     prbs_start = -1;
     prbs_flips = 0;
     rx_srst_cycles = 0;
     m_client_in_srst = 0;
-    watchdog_cycles = WATCHDOG_CYCLES;
-    env = new(vif, seed, test_name);
-    rx_env = new(env, seed, test_name);
     line = rx_env.line;
     channel = line.channel;
     line_random = line.random;
-    rx_env.start();
-    fork
-      watch_line();
-    join_none
-    env.start();
+  endfunction
 
-    if (test_name.len() > 9 && test_name.substr(0, 8) == "rx_clean_") begin
-      test_rx_clean(name_w(test_name));
-    end else if (test_name.len() > 9 && test_name.substr(0, 8) == "rx_ratio_") begin
-      if (name_ratio(test_name) < 0) $fatal(1, "tb_top_rx: unknown test %s", test_name);
-      test_rx_ratio(name_ratio(test_name), name_w(test_name));
-    end else if (test_name.len() > 9 && test_name.substr(0, 8) == "rx_burst_") begin
-      test_rx_burst(name_burst(test_name), name_w(test_name));
+  // Run a receive test by name
+  task automatic run_rx_test(string name);
+    if (name.len() > 9 && name.substr(0, 8) == "rx_clean_") begin
+      test_rx_clean(name_w(name));
+    end else if (name.len() > 9 && name.substr(0, 8) == "rx_ratio_") begin
+      if (name_ratio(name) < 0) $fatal(1, "tb_top: unknown test %s", name);
+      test_rx_ratio(name_ratio(name), name_w(name));
+    end else if (name.len() > 9 && name.substr(0, 8) == "rx_burst_") begin
+      test_rx_burst(name_burst(name), name_w(name));
     end else begin
-      case (test_name)
+      case (name)
         "rx_lock_offsets": test_rx_lock_offsets();
         "rx_lof_relock": test_rx_lof_relock();
         "rx_limit_hunt": test_rx_limit_hunt();
@@ -1110,22 +1052,7 @@ module tb_top_rx;
         "rx_relock_2e-3": test_rx_relock(3);
         "rx_gcc_e2e": test_rx_gcc();
         "rx_w_change_6_2": test_rx_w_change();
-        default: $fatal(1, "tb_top_rx: unknown test %s", test_name);
+        default: $fatal(1, "tb_top: unknown test %s", name);
       endcase
     end
-
-    $display("tb_top_rx: %0d passed, %0d failed", env.report.passed, env.report.failed);
-    if (env.report.failed != 0 || env.report.passed == 0)
-      $fatal(1, "tb_top_rx %s: failed", test_name);
-    $finish;
-  end
-
-  // Stop a hung test
-  initial begin
-    wait (env != null);
-    wait (vif.cycle >= watchdog_cycles);
-    $display("tb_top_rx: %0d passed, %0d failed", env.report.passed, env.report.failed + 1);
-    $fatal(1, "tb_top_rx %s: watchdog expired after %0d cycles", test_name, watchdog_cycles);
-  end
-
-endmodule
+  endtask

@@ -1,13 +1,0 @@
--f rtl/acf.f
-dv/checkers/acf_client_tx_chk.sv
-dv/checkers/acf_client_rx_chk.sv
-dv/checkers/acf_ctl_chk.sv
-dv/checkers/acf_frame_aligner_chk.sv
-dv/checkers/acf_rx_deframer_chk.sv
-dv/checkers/acf_tx_framer_chk.sv
-dv/model/acf_model_pkg.sv
-dv/model/acf_rx_model_pkg.sv
-dv/tb/top/acf_tb_if.sv
-dv/tb/top/acf_tb_pkg.sv
-dv/tb/top/acf_tb_rx_pkg.sv
-dv/tb/top_rx/tb_top_rx.sv
