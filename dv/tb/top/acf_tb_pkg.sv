@@ -84,6 +84,12 @@ package acf_tb_pkg;
     int chan;
   } count_event_t;
 
+  typedef struct {
+    int cycle;
+    bit bdi;
+    int bei;
+  } feedback_t;
+
   // Writable bits of a register, zero for read-only or unmapped
   function automatic logic [31:0] write_mask(logic [11:0] addr);
     case (addr)
@@ -465,6 +471,7 @@ package acf_tb_pkg;
     int observed_slots[];
     // Set when rx_line_data carries the line, so that m_client may run
     bit line_looped;
+    feedback_t feedback[$];
 
     function new(acf_tb_log log_in, acf_tb_report report_in, acf_bch code, acf_tx_model tx_model);
       log = log_in;
@@ -956,6 +963,18 @@ package acf_tb_pkg;
         for (int j = 0; j < FRAME_SLOTS; j++)
         if ((int'(OH_BITS) + int'(CLIENT_W) * (j + 1) - 1) / int'(INFO_W) < seen)
           observed_slots[f] = j + 1;
+      end
+
+      // Take BDI and BEI from the line when the local receiver runs, and keep them
+      // for the comparison with the receive model
+      if (line_looped) begin
+        for (int f = 0; f < epoch.frames; f++) begin
+          if (observed[f] == null) continue;
+          frames[f].bdi = observed[f].bdi;
+          frames[f].bei = observed[f].bei;
+          feedback.push_back('{cycle: frame_start(epoch, f), bdi: observed[f].bdi,
+                               bei: int'(observed[f].bei)});
+        end
       end
 
       // Measure both latencies at the ports

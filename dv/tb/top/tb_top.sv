@@ -58,6 +58,7 @@ module tb_top;
 
 `include "tb_top_tx_tests.svh"
 `include "tb_top_rx_tests.svh"
+`include "tb_top_e2e_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tx_400g";
@@ -78,8 +79,13 @@ module tb_top;
     end
     top_env.start(receive_test);
 
-    if (receive_test) run_rx_test(test_name);
-    else run_tx_test(test_name);
+    if (receive_test) begin
+      bit found;
+      run_e2e_test(test_name, found);
+      if (!found) run_rx_test(test_name);
+    end else begin
+      run_tx_test(test_name);
+    end
 
     $display("tb_top %s: %0d passed, %0d failed", test_name, env.report.passed, env.report.failed);
     if (env.report.failed != 0 || env.report.passed == 0) $fatal(1, "tb_top %s: failed", test_name);

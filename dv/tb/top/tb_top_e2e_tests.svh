@@ -1,0 +1,766 @@
+// End-to-end tests of the whole block
+
+  localparam int CATCHUP_GAIN = 18;
+  localparam int SETTLE_MARGIN = 4;
+  localparam int MODE_POLL_FRAMES = 2;
+
+  acf_tb_top_scenario step;
+  int highest_w;
+  bit words_intact;
+  longint srst_cycles[$];
+
+  function automatic void init_e2e_tests();
+    step = top_env.scenario;
+    highest_w = 0;
+    words_intact = 1'b1;
+  endfunction
+
+  function automatic logic [31:0] rx_cfg_of(acf_tb_top_scenario next);
+    return {28'h0, next.rx_bypass, 3'(next.w)};
+  endfunction
+
+  function automatic logic [31:0] tx_cfg_of(acf_tb_top_scenario next);
+    return {29'h0, next.tx_bypass, 2'(next.chan)};
+  endfunction
+
+  // Note what a step does to the client words, for the final comparison with s_client
+  function automatic void track_step(acf_tb_top_scenario next);
+    if (next.w > highest_w) highest_w = next.w;
+    if (next.tx_bypass && !next.rx_bypass) words_intact = 1'b0;
+    if (next.rx_bypass && (next.ratio_code != 0 || next.high_ratio || next.burst_length != 0))
+      words_intact = 1'b0;
+  endfunction
+
+  // Traffic, GCC and channel settings of a step
+  task automatic apply_step(acf_tb_top_scenario next);
+    apply_scenario(next);
+    env.report.note(next.describe_top());
+    set_error_ratio(next.error_ratio());
+    env.gcc.budget = next.gcc_length;
+    track_step(next);
+  endtask
+
+  // Lock the receiver on the transmitter with the first step, which may be in bypass
+  task automatic start_top(acf_tb_top_scenario first);
+    env.tx_reset(1'b1);
+    rx_reset(1'b1);
+    env.apb.write(REG_RX_CFG, rx_cfg_of(first));
+    env.apb.write(REG_ALIGN_CFG, ALIGN_CFG_RESET);
+    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    line.channel.offset = first.offset;
+    apply_step(first);
+    set_dests(first.chan);
+    rx_env.predicting = 1'b1;
+    rx_reset(1'b0);
+    env.client.enabled = 1'b1;
+    env.gcc.enabled = 1'b1;
+    env.tx_start(2'(first.chan), first.tx_bypass);
+    rx_env.read_counters();
+    rx_env.scoreboard.latency_w = first.w;
+  endtask
+
+  // Wait for output frames and read the receive counters at a quiet point of the frame
+  task automatic settle(int frames, int limit_frames);
+    wait_output_frames(frames, limit_frames * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+  endtask
+
+  // Compare everything, then replay the transmit line against the transmit model
+  task automatic finish_top(int tail_frames, bit check_tx = 1'b1);
+    logic [31:0] value;
+    int drops;
+    set_error_ratio(0.0);
+    settle(tail_frames, tail_frames + 8);
+    env.client.enabled = 1'b0;
+    env.gcc.enabled = 1'b0;
+    env.gcc_sink.ready_percent = 100;
+    drops = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      env.apb.read(REG_TX_DROP + 12'(4 * ch), value);
+      drops += int'(value);
+    end
+    env.wait_cycles(2 * FRAME_WORDS);
+    rx_env.predicting = 1'b0;
+    rx_env.check_ports();
+    rx_env.check_counters();
+
+    // Compare with s_client only where the block must deliver the words as sent
+    if (!words_intact)
+      env.report.note("client words changed by bypass on purpose, compared with the model only");
+    else if (rx_env.predictor.uncorr_frames >= rx_env.predictor.frames_out.size())
+      env.report.note("every output frame is uncorrectable, client words compared with the model only");
+    else rx_env.check_end_to_end(1'b0, drops);
+    if (words_intact && rx_env.predictor.uncorr_frames == 0) rx_env.check_gcc_end_to_end();
+    else env.report.note("GCC bytes compared with the model only");
+
+    if (highest_w > rx_env.scoreboard.latency_w) rx_env.scoreboard.latency_w = highest_w;
+    report_latency();
+    env.report.note($sformatf(
+                    "%0d line errors, %0d burst bits, %0d uncorrectable frames, scenario coverage %.1f%%",
+                    line.channel.errors, line.burst_bits, rx_env.predictor.uncorr_frames,
+                    step.top_cg.get_inst_coverage()));
+    if (check_tx) begin
+      env.tx_finish();
+      check_feedback();
+    end
+  endtask
+
+  // Receive state from the model and the register log: 1 in frame, 0 out of frame, with
+  // the cycle in which the receiver last left frame
+  function automatic bit model_in_frame(longint cycle, output longint left);
+    longint latest;
+    bit in_frame;
+    latest = -1;
+    left = -1;
+    in_frame = 1'b0;
+    foreach (rx_env.predictor.aligner.sync_cycles[i])
+    if (rx_env.predictor.aligner.sync_cycles[i] <= cycle && rx_env.predictor.aligner.sync_cycles[i] > latest) begin
+      latest = rx_env.predictor.aligner.sync_cycles[i];
+      in_frame = 1'b1;
+    end
+    foreach (rx_env.predictor.aligner.lof_events[i])
+    if (rx_env.predictor.aligner.lof_events[i].cycle <= cycle &&
+        rx_env.predictor.aligner.lof_events[i].cycle >= latest) begin
+      latest = rx_env.predictor.aligner.lof_events[i].cycle;
+      in_frame = 1'b0;
+    end
+    foreach (rx_env.predictor.aligner.lof_events[i])
+    if (rx_env.predictor.aligner.lof_events[i].cycle <= cycle && rx_env.predictor.aligner.lof_events[i].cycle > left)
+      left = rx_env.predictor.aligner.lof_events[i].cycle;
+    foreach (srst_cycles[i]) if (srst_cycles[i] <= cycle && srst_cycles[i] > left) left = srst_cycles[i];
+    foreach (srst_cycles[i])
+    if (srst_cycles[i] <= cycle && srst_cycles[i] >= latest) begin
+      latest = srst_cycles[i];
+      in_frame = 1'b0;
+    end
+    return in_frame;
+  endfunction
+
+  // Uncorrectable count of the last model frame output since the receiver last left frame
+  function automatic int model_bei(longint cycle, const ref longint ends[$], const ref int counts[$]);
+    int value;
+    longint left;
+    value = 0;
+    if (!model_in_frame(cycle, left)) return 0;
+    foreach (ends[k]) if (ends[k] <= cycle && ends[k] > left) value = counts[k];
+    return value;
+  endfunction
+
+  // BDI and BEI sent on tx_line_data against the receive model, with one delay for every frame
+  function automatic void check_feedback();
+    longint ends[$];
+    int counts[$];
+    int found;
+    int first_bad;
+    logic [31:0] ctrl;
+    srst_cycles.delete();
+    ctrl = '0;
+    foreach (env.log.apb[i]) begin
+      if (!env.log.apb[i].write || env.log.apb[i].addr != REG_CTRL) continue;
+      ctrl = merge_write(ctrl, env.log.apb[i].data, env.log.apb[i].strb, write_mask(REG_CTRL));
+      if (ctrl[CTRL_RX_SRST]) srst_cycles.push_back(env.log.apb[i].cycle);
+    end
+    foreach (rx_env.predictor.frames_out[i]) begin
+      ends.push_back(rx_env.predictor.frames_out[i].cycle);
+      counts.push_back(0);
+    end
+    foreach (rx_env.predictor.uncorr[j])
+    foreach (ends[k]) if (ends[k] == rx_env.predictor.uncorr[j].cycle) counts[k] = int'(rx_env.predictor.uncorr[j].amount);
+
+    found = NO_DELAY;
+    first_bad = -1;
+    for (int delay = -FRAME_WORDS; delay <= FRAME_WORDS && found == NO_DELAY; delay++) begin
+      bit ok;
+      ok = 1'b1;
+      foreach (env.scoreboard.feedback[f]) begin
+        longint at;
+        longint left;
+        at = longint'(env.scoreboard.feedback[f].cycle - delay);
+        if (env.scoreboard.feedback[f].bdi == model_in_frame(at, left) ||
+            env.scoreboard.feedback[f].bei != model_bei(at, ends, counts)) begin
+          ok = 1'b0;
+          if (delay == 0) first_bad = f;
+          break;
+        end
+      end
+      if (ok) found = delay;
+    end
+    env.report.check(env.scoreboard.feedback.size() > 0, "no transmit frame to read BDI and BEI from");
+    env.report.check(found != NO_DELAY, $sformatf(
+                     "BDI and BEI of %0d transmit frames match the receive model at no single delay, first mismatch at zero delay in the frame at cycle %0d",
+                     env.scoreboard.feedback.size(),
+                     first_bad < 0 ? -1 : env.scoreboard.feedback[first_bad].cycle));
+    if (found != NO_DELAY)
+      env.report.note($sformatf("BDI and BEI of %0d transmit frames follow the receive model %0d cycles before the frame start",
+                                env.scoreboard.feedback.size(), found));
+  endfunction
+
+  // Require the steady port latency of one W over a few frames
+  task automatic check_settled_latency(int w, int frames);
+    int wrong_before;
+    wrong_before = rx_env.scoreboard.latency_wrong;
+    rx_env.scoreboard.latency_w = w;
+    rx_env.scoreboard.check_latency = 1'b1;
+    settle(frames, frames + 4);
+    rx_env.scoreboard.check_latency = 1'b0;
+    env.report.check(rx_env.scoreboard.latency_wrong == wrong_before, $sformatf(
+                     "W %0d settled: %0d client words off the latency 320 W + %0d", w,
+                     rx_env.scoreboard.latency_wrong - wrong_before, PORT_LAT_BASE));
+  endtask
+
+  // Frames of output until a change of W has settled
+  function automatic int settle_frames(int from, int to);
+    if (to < from) return (FRAME_WORDS * (from - to) + CATCHUP_GAIN - 1) / CATCHUP_GAIN + SETTLE_MARGIN;
+    return to - from + SETTLE_MARGIN;
+  endfunction
+
+  // Change W in mid-stream through a list of windows
+  task automatic test_rx_w_sequence(int windows[$], int code);
+    int window;
+    int frames;
+    frames = 8;
+    for (int i = 1; i < windows.size(); i++) frames += settle_frames(windows[i-1], windows[i]) + 4;
+    watchdog_cycles = (frames + windows[0] + 24) * FRAME_WORDS;
+    window = windows[0];
+    if (step.randomize() with {
+          w == window;
+          ratio_code == code;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 0;
+          high_ratio == 0;
+          reset_kind == RESET_NONE;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_top(step);
+    foreach (windows[i]) if (windows[i] > highest_w) highest_w = windows[i];
+    rx_env.scoreboard.latency_w = highest_w;
+    settle(3, windows[0] + 8);
+    check_settled_latency(windows[0], 2);
+
+    for (int i = 1; i < windows.size(); i++) begin
+      int catchup_before;
+      int expected;
+      catchup_before = rx_env.predictor.model.core.catchup_frames;
+      env.apb.write(REG_RX_CFG, 32'(windows[i]));
+      env.report.note($sformatf("W changed from %0d to %0d in cycle %0d", windows[i-1], windows[i],
+                                vif.cycle));
+      settle(settle_frames(windows[i-1], windows[i]), settle_frames(windows[i-1], windows[i]) + 8);
+      check_settled_latency(windows[i], 2);
+
+      // A decrease gains 18 cycles a frame until the whole 320 cycles a block are made up
+      expected = 0;
+      if (windows[i] < windows[i-1])
+        expected = (FRAME_WORDS * (windows[i-1] - windows[i]) + CATCHUP_GAIN - 1) / CATCHUP_GAIN;
+      env.report.check(rx_env.predictor.model.core.catchup_frames - catchup_before == expected,
+                       $sformatf("W %0d to %0d: the model caught up in %0d frames, expected %0d",
+                                 windows[i-1], windows[i],
+                                 rx_env.predictor.model.core.catchup_frames - catchup_before,
+                                 expected));
+    end
+    finish_top(2, 1'b0);
+  endtask
+
+  // Random W changes under errors, each change before the last has settled
+  task automatic test_rx_w_random();
+    int windows[$];
+    int frames;
+    int window;
+    windows.push_back(W_MIN + line_random.below(W_MAX - W_MIN + 1));
+    for (int i = 0; i < 4; i++) windows.push_back(W_MIN + line_random.below(W_MAX - W_MIN + 1));
+    watchdog_cycles = 200 * FRAME_WORDS;
+    window = windows[0];
+    if (step.randomize() with {
+          w == window;
+          ratio_code == 1;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 0;
+          high_ratio == 0;
+          reset_kind == RESET_NONE;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_top(step);
+    foreach (windows[i]) if (windows[i] > highest_w) highest_w = windows[i];
+    rx_env.scoreboard.latency_w = highest_w;
+    settle(3, windows[0] + 8);
+    for (int i = 1; i < windows.size(); i++) begin
+      frames = 1 + line_random.below(12);
+      env.apb.write(REG_RX_CFG, 32'(windows[i]));
+      env.report.note($sformatf("W changed from %0d to %0d in cycle %0d, next change after %0d frames",
+                                windows[i-1], windows[i], vif.cycle, frames));
+      settle(frames, frames + 8);
+    end
+    settle(settle_frames(W_MAX, W_MIN), settle_frames(W_MAX, W_MIN) + 8);
+    check_settled_latency(windows[$], 2);
+    finish_top(2, 1'b0);
+  endtask
+
+  // Random errors at 4e-3, beyond what the code corrects in every frame
+  task automatic test_rx_ratio_high(int w);
+    int window;
+    window = w;
+    watchdog_cycles = (14 + w + 12) * FRAME_WORDS;
+    if (step.randomize() with {
+          w == window;
+          high_ratio == 1;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 0;
+          reset_kind == RESET_NONE;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_top(step);
+    rx_env.scoreboard.check_latency = 1'b1;
+    rx_env.predictor.keep_history = 1'b1;
+    env.wait_frames(2);
+    settle(1, w + 6);
+    settle(5, 7);
+    finish_top(1);
+    check_history_latency(w);
+    env.report.note($sformatf("model at 4e-3 and W %0d: %0d corrected bits, %0d uncorrectable frames",
+                              w, rx_env.predictor.corrected_bits, rx_env.predictor.uncorr_frames));
+  endtask
+
+  // Port latency of every delivered word, also the ones flagged uncorrectable, which the
+  // scoreboard leaves out. The model cycles are those of m_client, which were compared.
+  function automatic void check_history_latency(int w);
+    int low;
+    int high;
+    int wrong;
+    low = 1 << 30;
+    high = 0;
+    wrong = 0;
+    foreach (rx_env.predictor.history[i]) begin
+      client_record_t record;
+      int counter;
+      int first;
+      int rx_cycle;
+      int latency;
+      record = rx_env.predictor.history[i];
+      counter = int'(record.counter);
+      if (!line.frame_start.exists(counter)) continue;
+      first = OH_BITS + CLIENT_W * record.slot;
+      rx_cycle = line.frame_start[counter] + first / int'(INFO_W) +
+          (line.frame_offset[counter] + line_bit_of(first % int'(INFO_W))) / int'(LINE_W);
+      latency = int'(record.cycle) - rx_cycle;
+      if (latency < low) low = latency;
+      if (latency > high) high = latency;
+      if (latency != port_latency(w, record.slot, line.frame_offset[counter])) wrong++;
+    end
+    env.report.check(rx_env.predictor.history.size() > 0 && wrong == 0, $sformatf(
+                     "%0d of %0d delivered words off the steady latency", wrong,
+                     rx_env.predictor.history.size()));
+    env.report.note($sformatf("receive latency of all %0d delivered words %0d..%0d cycles",
+                              rx_env.predictor.history.size(), low, high));
+  endfunction
+
+  // Poll STATUS over output frames and compare MODE_MISMATCH with the flags the model received
+  task automatic check_mode_mismatch(bit rx_bypass, string what);
+    logic [31:0] value;
+    int frames_before;
+    int mismatching;
+    int matching;
+    int reads;
+    int reads_set;
+    int frame_count;
+    frames_before = rx_env.predictor.model.deframer.frames.size();
+    env.apb.write(REG_IRQ_STATUS, 32'h1 << IRQ_MODE_MISMATCH);
+    reads = 0;
+    reads_set = 0;
+    repeat (MODE_POLL_FRAMES * FRAME_WORDS / 8) begin
+      env.apb.read(REG_STATUS, value);
+      reads++;
+      if (value[STATUS_MODE_MISMATCH]) reads_set++;
+      env.wait_cycles(4);
+    end
+    mismatching = 0;
+    matching = 0;
+    frame_count = rx_env.predictor.model.deframer.frames.size();
+    for (int i = frames_before; i < frame_count; i++)
+    if (rx_env.predictor.model.deframer.frames[i].mode.fec_bypass != rx_bypass) mismatching++;
+    else matching++;
+    env.apb.read(REG_IRQ_STATUS, value);
+    env.report.note($sformatf(
+                    "%s: %0d of %0d STATUS reads with MODE_MISMATCH, %0d frames with the other flag, %0d with the same",
+                    what, reads_set, reads, mismatching, matching));
+    env.report.check(mismatching + matching > 0, $sformatf("%s: no output frame while polling", what));
+    if (matching == 0) begin
+      env.report.check(reads_set * 10 >= reads * 9, $sformatf(
+                       "%s: MODE_MISMATCH in %0d of %0d reads with every frame mismatching", what,
+                       reads_set, reads));
+      env.report.check(value[IRQ_MODE_MISMATCH], $sformatf(
+                       "%s: IRQ_STATUS 0x%08h without the mode mismatch bit", what, value));
+    end
+    if (mismatching == 0) begin
+      env.report.check(reads_set == 0, $sformatf(
+                       "%s: MODE_MISMATCH in %0d of %0d reads with no mismatching frame", what,
+                       reads_set, reads));
+      env.report.check(!value[IRQ_MODE_MISMATCH], $sformatf(
+                       "%s: IRQ_STATUS 0x%08h with the mode mismatch bit and no mismatching frame",
+                       what, value));
+    end
+  endtask
+
+  // Bypass on one or both sides in mid-stream, then off again
+  task automatic test_rx_bypass(bit tx_side, bit rx_side);
+    logic [31:0] value;
+    int window;
+    watchdog_cycles = 90 * FRAME_WORDS;
+    if (step.randomize() with {
+          ratio_code == 0;
+          high_ratio == 0;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 0;
+          reset_kind == RESET_NONE;
+        } == 0)
+      env.abort("scenario constraints failed");
+    window = step.w;
+    start_top(step);
+    rx_env.scoreboard.check_latency = 1'b1;
+    settle(2, window + 8);
+    check_mode_mismatch(1'b0, "before bypass");
+
+    // Bypass on, with the interrupt enabled. With both sides, the receiver goes first and
+    // the transmitter waits until the window has drained, so that no frame with zero parity
+    // is decoded and delivered.
+    env.apb.write(REG_IRQ_MASK, 32'h1 << IRQ_MODE_MISMATCH);
+    env.report.note($sformatf("bypass on: TX %0d, RX %0d", tx_side, rx_side));
+    if (rx_side) begin
+      step.rx_bypass = 1'b1;
+      track_step(step);
+      env.apb.write(REG_RX_CFG, rx_cfg_of(step));
+    end
+    if (rx_side && tx_side) settle(window + 3, window + 8);
+    if (tx_side) begin
+      step.tx_bypass = 1'b1;
+      track_step(step);
+      env.apb.write(REG_TX_CFG, tx_cfg_of(step));
+    end
+    settle(window + 4, window + 10);
+    check_mode_mismatch(rx_side, "in bypass");
+    env.report.check(vif.irq === 1'b1 || tx_side == rx_side, $sformatf(
+                     "cycle %0d: irq low with a mode mismatch enabled", vif.cycle));
+    env.report.check(vif.irq === 1'b0 || tx_side != rx_side, $sformatf(
+                     "cycle %0d: irq high with no mode mismatch", vif.cycle));
+
+    // Bypass off in the opposite order
+    env.report.note("bypass off");
+    if (tx_side) begin
+      step.tx_bypass = 1'b0;
+      env.apb.write(REG_TX_CFG, tx_cfg_of(step));
+    end
+    if (rx_side && tx_side) settle(window + 3, window + 8);
+    if (rx_side) begin
+      step.rx_bypass = 1'b0;
+      env.apb.write(REG_RX_CFG, rx_cfg_of(step));
+    end
+    settle(window + 4, window + 10);
+    check_mode_mismatch(1'b0, "after bypass");
+    env.apb.write(REG_IRQ_MASK, 32'h0);
+    env.apb.read(REG_STATUS, value);
+    env.report.check(!value[STATUS_MODE_MISMATCH], $sformatf(
+                     "cycle %0d: STATUS 0x%08h with MODE_MISMATCH after bypass", vif.cycle, value));
+    finish_top(1);
+  endtask
+
+  // Change the channelization through every ordered pair of modes
+  task automatic test_rx_chan_orders();
+    int order[$];
+    int window;
+    order = '{CHAN_1X400, CHAN_2X200, CHAN_4X100, CHAN_1X400, CHAN_4X100, CHAN_2X200, CHAN_1X400};
+    watchdog_cycles = (order.size() * 9 + 24) * FRAME_WORDS;
+    if (step.randomize() with {
+          chan == order[0];
+          ratio_code == 1;
+          high_ratio == 0;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 0;
+          reset_kind == RESET_NONE;
+          frames inside {[4 : 5]};
+        } == 0)
+      env.abort("scenario constraints failed");
+    window = step.w;
+    start_top(step);
+    rx_env.scoreboard.check_latency = 1'b1;
+    settle(2, window + 8);
+    for (int i = 1; i < order.size(); i++) begin
+      int mode;
+      mode = order[i];
+      if (step.randomize() with {
+            w == window;
+            chan == mode;
+            ratio_code == 1;
+            high_ratio == 0;
+            burst_length == 0;
+            gcc_overflow == 0;
+            tx_bypass == 0;
+            rx_bypass == 0;
+            reset_kind == RESET_NONE;
+            frames inside {[4 : 5]};
+          } == 0)
+        env.abort("scenario constraints failed");
+      apply_step(step);
+      set_dests(step.chan);
+      env.apb.write(REG_TX_CFG, tx_cfg_of(step));
+      env.wait_frames(step.frames);
+      settle(1, 4);
+    end
+    finish_top(3);
+  endtask
+
+  // Lock the receiver only after a channelization change was announced, or during it
+  task automatic test_rx_chan_late_lock(int hold_frames);
+    int window;
+    watchdog_cycles = 40 * FRAME_WORDS;
+    if (step.randomize() with {
+          chan == CHAN_1X400;
+          ratio_code == 0;
+          high_ratio == 0;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 0;
+          reset_kind == RESET_NONE;
+        } == 0)
+      env.abort("scenario constraints failed");
+    window = step.w;
+
+    // Start the transmitter with the receiver held in reset
+    env.tx_reset(1'b1);
+    rx_reset(1'b1);
+    env.apb.write(REG_RX_CFG, rx_cfg_of(step));
+    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    line.channel.offset = step.offset;
+    apply_step(step);
+    env.gcc.budget = -1;
+    set_dests(step.chan);
+    rx_env.predicting = 1'b1;
+    env.client.enabled = 1'b1;
+    env.gcc.enabled = 1'b1;
+    env.tx_start(CHAN_1X400);
+    rx_env.read_counters();
+    rx_env.scoreboard.latency_w = window;
+    env.wait_frames(2);
+
+    // Announce 4x100G, then release the receiver
+    step.chan = CHAN_4X100;
+    set_dests(step.chan);
+    env.apb.write(REG_TX_CFG, tx_cfg_of(step));
+    env.report.note($sformatf("4x100G written in cycle %0d, receiver released after %0d frames",
+                              vif.cycle, hold_frames));
+    env.wait_frames(hold_frames);
+    rx_reset(1'b0);
+    rx_env.scoreboard.check_latency = 1'b1;
+    settle(4, window + 10);
+    finish_top(2);
+
+    // The first delivered frame already uses the channelization sent beside the announcement
+    if (rx_env.predictor.model.deframer.frames.size() != 0)
+      env.report.check(rx_env.predictor.model.deframer.frames[0].chan == CHAN_4X100, $sformatf(
+                       "first frame after lock in channelization %0d, expected 4x100G",
+                       rx_env.predictor.model.deframer.frames[0].chan));
+    env.report.check(count_dest(3) > 0, "no m_client word on channel 3 after lock on 4x100G");
+  endtask
+
+  function automatic int count_dest(int dest);
+    int count;
+    count = 0;
+    foreach (rx_env.scoreboard.out_beats[i]) if (rx_env.scoreboard.out_beats[i].dest == dest) count++;
+    return count;
+  endfunction
+
+  // Flip one bit of the mode ID of a later transmit frame
+  function automatic void flip_mode_bit(int frames_ahead, int field_bit);
+    int next_frame;
+    int line_bit;
+    next_frame = line.frame_counter < 0 ? 0 : line.frame_counter;
+    line_bit = line_bit_of(OH_MODE_LSB + field_bit);
+    line.add_row_burst(next_frame + frames_ahead, line_bit / int'(ROW_W), line_bit % int'(ROW_W), 1);
+    env.report.note($sformatf("mode ID bit %0d flipped in frame %0d", field_bit,
+                              next_frame + frames_ahead));
+  endfunction
+
+  // Single errors in the mode ID in 4x100G with receive FEC bypass. The transmitter keeps
+  // its parity, so that the decoder clears every frame and the words still compare with s_client.
+  task automatic test_rx_mode_errors();
+    int window;
+    int fields[$];
+    watchdog_cycles = 48 * FRAME_WORDS;
+    if (step.randomize() with {
+          chan == CHAN_4X100;
+          ratio_code == 0;
+          high_ratio == 0;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 1;
+          reset_kind == RESET_NONE;
+        } == 0)
+      env.abort("scenario constraints failed");
+    window = step.w;
+    start_top(step);
+    rx_env.scoreboard.check_latency = 1'b1;
+    settle(2, window + 8);
+
+    // One error in each of the channelization and announcement bits, a frame apart
+    fields = '{0, 1, 3, 4, 5, 8, 15};
+    foreach (fields[i]) flip_mode_bit(2 + 2 * i, fields[i]);
+    settle(2 * fields.size() + 2, 2 * fields.size() + 6);
+
+    // Require every word so far on the channel it was sent on
+    env.report.check(count_dest(2) + count_dest(3) > 0, "no word on channels 2 and 3 in 4x100G");
+    rx_env.check_end_to_end(1'b1, 0);
+
+    // A change to 2x200G with an error in the middle of its three announcements. The
+    // receiver keeps 4x100G until rule 3 switches it two frames late, so the words of those
+    // frames go to the old channels and are compared with the model only.
+    env.wait_phase(150);
+    step.chan = CHAN_2X200;
+    flip_mode_bit(2, 3);
+    env.apb.write(REG_TX_CFG, tx_cfg_of(step));
+    set_dests(step.chan);
+    words_intact = 1'b0;
+    settle(8, 12);
+    finish_top(2);
+    check_late_switch(CHAN_2X200, 2);
+    env.report.check(line.burst_bits == fields.size() + 1, $sformatf(
+                     "%0d mode ID bits flipped, expected %0d", line.burst_bits, fields.size() + 1));
+  endtask
+
+  // The first output frame in a new channelization comes a number of frames after the
+  // first frame that carries it as CUR_CHAN
+  function automatic void check_late_switch(int mode, int frames_late);
+    int sent;
+    int used;
+    sent = -1;
+    used = -1;
+    foreach (rx_env.predictor.model.deframer.frames[i]) begin
+      frame_record_t record;
+      record = rx_env.predictor.model.deframer.frames[i];
+      if (sent < 0 && record.mode.cur_chan == 2'(mode)) sent = int'(record.counter);
+      if (used < 0 && record.chan == mode) used = int'(record.counter);
+    end
+    env.report.check(sent >= 0 && used == sent + frames_late, $sformatf(
+                     "channelization %0d sent from frame %0d, used from frame %0d, expected %0d frames later",
+                     mode, sent, used, frames_late));
+  endfunction
+
+  // Words for channels that the mode does not carry, across changes
+  task automatic test_rx_inactive();
+    int window;
+    int modes[$];
+    watchdog_cycles = 48 * FRAME_WORDS;
+    if (step.randomize() with {
+          chan == CHAN_2X200;
+          ratio_code == 1;
+          high_ratio == 0;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 0;
+          reset_kind == RESET_NONE;
+          valid_percent >= 90;
+        } == 0)
+      env.abort("scenario constraints failed");
+    window = step.w;
+    start_top(step);
+    env.client.dests = '{2'd0, 2'd1, 2'd2, 2'd3};
+    rx_env.scoreboard.check_latency = 1'b1;
+    settle(3, window + 8);
+    modes = '{CHAN_1X400, CHAN_4X100, CHAN_2X200};
+    foreach (modes[i]) begin
+      step.chan = modes[i];
+      env.apb.write(REG_TX_CFG, tx_cfg_of(step));
+      env.report.note($sformatf("channelization %0d with words for all four channels", modes[i]));
+      env.wait_frames(5);
+      settle(1, 4);
+    end
+    finish_top(2);
+  endtask
+
+  // Random scenario steps, each drawn once
+  task automatic test_rx_random(bit with_resets);
+    int steps;
+    int total;
+    if (!$value$plusargs("STEPS=%d", steps)) steps = 6;
+    watchdog_cycles = (steps * 10 + 100) * FRAME_WORDS;
+    if (step.randomize() with {
+          reset_kind == RESET_NONE;
+          gcc_overflow == 0;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_top(step);
+    place_bursts(step);
+    settle(2, step.w + 8);
+    total = 0;
+    for (int s = 1; s < steps; s++) begin
+      bit allow_reset;
+      allow_reset = with_resets;
+      if (step.randomize() with {
+            allow_reset || reset_kind == RESET_NONE;
+            gcc_overflow == 0;
+          } == 0)
+        env.abort("scenario constraints failed");
+      env.wait_frames(step.change_frame);
+      apply_step(step);
+      set_dests(step.chan);
+      env.apb.write(REG_TX_CFG, tx_cfg_of(step));
+      env.apb.write(REG_RX_CFG, rx_cfg_of(step));
+      place_bursts(step);
+      if (step.reset_frame > step.change_frame) env.wait_frames(step.reset_frame - step.change_frame);
+      if (step.reset_kind == RESET_RX) begin
+        rx_reset(1'b1);
+        env.wait_cycles(50 + line_random.below(FRAME_WORDS));
+        rx_reset(1'b0);
+        env.report.note($sformatf("RX_SRST released in cycle %0d", vif.cycle));
+      end else if (step.reset_kind == RESET_TX) begin
+        env.tx_reset(1'b1);
+        env.wait_cycles(50 + line_random.below(FRAME_WORDS));
+        env.tx_reset(1'b0);
+        env.report.note($sformatf("TX_SRST released in cycle %0d", vif.cycle));
+      end
+      env.wait_frames(step.frames);
+      settle(1, step.w + 10);
+      total += step.frames;
+    end
+    settle(settle_frames(W_MAX, W_MIN), settle_frames(W_MAX, W_MIN) + 12);
+    finish_top(2);
+    env.report.note($sformatf("%0d steps over %0d frames", steps, total));
+  endtask
+
+  // Run an end-to-end test of the whole block by name, returning zero for an unknown name
+  task automatic run_e2e_test(string name, output bit found);
+    found = 1'b1;
+    init_e2e_tests();
+    case (name)
+      "rx_w_change_2_6": test_rx_w_sequence('{2, 6}, 0);
+      "rx_w_change_6_5_6": test_rx_w_sequence('{6, 5, 6}, 0);
+      "rx_w_change_4_2_3": test_rx_w_sequence('{4, 2, 3}, 0);
+      "rx_w_change_random": test_rx_w_random();
+      "rx_ratio_4e-3_w2": test_rx_ratio_high(2);
+      "rx_ratio_4e-3_w3": test_rx_ratio_high(3);
+      "rx_ratio_4e-3_w4": test_rx_ratio_high(4);
+      "rx_ratio_4e-3_w5": test_rx_ratio_high(5);
+      "rx_ratio_4e-3_w6": test_rx_ratio_high(6);
+      "rx_bypass_tx": test_rx_bypass(1'b1, 1'b0);
+      "rx_bypass_rx": test_rx_bypass(1'b0, 1'b1);
+      "rx_bypass_both": test_rx_bypass(1'b1, 1'b1);
+      "rx_chan_orders": test_rx_chan_orders();
+      "rx_chan_lock_after": test_rx_chan_late_lock(5);
+      "rx_chan_lock_during": test_rx_chan_late_lock(1);
+      "rx_chan_mode_errors": test_rx_mode_errors();
+      "rx_chan_inactive": test_rx_inactive();
+      "rx_random_steps": test_rx_random(1'b0);
+      "rx_random_resets": test_rx_random(1'b1);
+      default: found = 1'b0;
+    endcase
+  endtask
