@@ -42,17 +42,17 @@ that would fail on the old plan. A test that does not exist yet is marked
      - Raising W during a catch-up needed 2,265 row pairs of a 2,048-row-pair delay line (6 to 5 to 6), and 4 to 2 to 3 left the latency 618 cycles above target.
      - Data loss and duplication
      - One rule for every change of W. At each frame boundary the output pauses below the target latency and catches up above it, so the latency never exceeds the W = 6 figure.
-     - Model only: ``rx_model_wseq_*`` reproduce the table in the architecture document with no row pair lost or repeated. At the RTL, ``dec_core_wseq_6-2`` and ``dec_core_wseq_4-2-3`` match the model in every cycle, and ``rx_w_change_6_2`` carries a 6 to 2 change end to end with no word lost or repeated
+     - Model only: ``rx_model_wseq_*`` reproduce the table in the architecture document with no row pair lost or repeated. At the RTL, ``dec_core_wseq_6-2`` and ``dec_core_wseq_4-2-3`` match the model in every cycle, and ``rx_w_change_6_2``, ``rx_w_change_2_6``, ``rx_w_change_6_5_6``, ``rx_w_change_4_2_3`` and ``rx_w_change_random`` carry W changes end to end through the transmitter and receiver with no word lost or repeated
    * - DR-6
      - In 4x100G with receive FEC bypass at 1e-6, one flipped channelization bit sent a whole frame to channel 0 about twice a second.
      - Data leaks between channels
      - Changes are announced in band for three frames with the frame at which they take effect. The receiver switches only on two identical announcements.
-     - ``deframer_mode_errors`` at the deframer: single errors in every mode ID bit never change the demultiplexing. A single error in the middle announcement frame breaks both pairs and delays the change by two frames through rule 3. The top-level case in bypass is not written
+     - ``deframer_mode_errors`` at the deframer: single errors in every mode ID bit never change the demultiplexing. A single error in the middle announcement frame breaks both pairs and delays the change by two frames through rule 3. ``rx_chan_mode_errors`` repeats this end to end with receive FEC bypass, and no word is misrouted
    * - DR-7
      - After 2x200G to 1x400G, FIFO 1 stayed full, the next word for channel 1 held tready low and FIFO 0 ran dry.
      - Transmit hang
      - A change flushes the FIFOs of channels that lose their slots, and words for inactive channels are accepted, dropped and counted.
-     - ``tx_chan_change`` and ``tx_inactive`` in the top-level testbench
+     - ``tx_chan_change`` and ``tx_inactive`` in the top-level testbench, and ``rx_chan_inactive`` end to end through the receiver
    * - DR-8
      - A receive soft reset dropped m_gcc_tvalid in the middle of a transfer.
      - AXI4-Stream violation
@@ -62,7 +62,7 @@ that would fail on the old plan. A test that does not exist yet is marked
      - A receiver that misses the three announcement frames, or locks while the far end already runs 2x200G, stays at 1x400G for good and sends every word to channel 0.
      - Data leaks between channels
      - The current channelization is sent in every frame beside the announcement. The receiver adopts it on the first frame after lock and whenever three frames in a row agree on a new value.
-     - ``deframer_chan_relock`` at the deframer: lock onto a 4x100G stream, and announcements lost out of frame and in errors
+     - ``deframer_chan_relock`` at the deframer: lock onto a 4x100G stream, and announcements lost out of frame and in errors. End to end, ``rx_chan_lock_after`` and ``rx_chan_lock_during`` release the receiver after and during an announcement, and the first delivered frame is in the announced channelization
    * - SR-2
      - Receive writes wait for a receive frame boundary, so a limit T written while the aligner hunts never takes effect, and the receiver can never relock.
      - Receiver stuck out of frame
