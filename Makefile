@@ -9,7 +9,25 @@ JOBS ?= $(shell nproc)
 UNIT ?= acf_dec_lane
 UNIT_LIST ?= rtl/core/acf_dec_lane.f
 
-.PHONY: all lint test elab vectors mutants unit-synth clean
+# Units that make synth maps on their own, once for all their instances
+SYN_DIR := $(BUILD_DIR)/synth
+SYN_UNITS := acf_fm_bank acf_dec_lane acf_set_mem acf_syn_queue \
+  acf_ctl acf_client_tx acf_tx_framer acf_stc_encoder acf_line_stage \
+  acf_frame_aligner acf_syn_gen acf_rx_deframer acf_client_rx \
+  acf_iter_sched acf_lane_read_mux acf_gen_buffer acf_retire_scan \
+  acf_out_seq acf_block_table acf_delay_line acf_out_merge \
+  acf_accept acf_accept_group acf_accept_rank
+SYN_NETLISTS := $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
+SYN_TIMING := $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/sta.log)
+SYN_PARAMS_acf_dec_lane := TAG_W=6
+SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
+RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
+
+# Keep the unit netlists, and drop any output whose step failed
+.SECONDARY: $(SYN_NETLISTS)
+.DELETE_ON_ERROR:
+
+.PHONY: all lint test elab vectors mutants unit-synth synth clean
 
 all: lint elab test
 
@@ -43,6 +61,28 @@ unit-synth:
 	@mkdir -p $(BUILD_DIR)/syn/$(UNIT)
 	UNIT=$(UNIT) UNIT_LIST=$(UNIT_LIST) yosys -q -l $(BUILD_DIR)/syn/$(UNIT)/synth.log -c syn/unit_synth.tcl
 	UNIT=$(UNIT) sta -no_splash -exit syn/unit_sta.tcl | tee $(BUILD_DIR)/syn/$(UNIT)/sta.log
+
+# Synthesize the whole design for ASAP7 with its RAM macros and time it at the top
+synth: $(SYN_TIMING)
+	@mkdir -p $(SYN_DIR)/$(TOP)
+	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
+	  yosys -q -l $(SYN_DIR)/$(TOP)/synth.log -c syn/unit_synth.tcl
+	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
+	  sta -no_splash -exit syn/unit_sta.tcl > $(SYN_DIR)/$(TOP)/sta.log
+	@grep -h "^unit_sta:" $(SYN_TIMING) $(SYN_DIR)/$(TOP)/sta.log
+	@sed -n '/^Endpoint/,/^$$/p' $(SYN_DIR)/$(TOP)/sta.log
+
+# Synthesize one unit of make synth
+$(SYN_DIR)/%_syn.v: $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl
+	@mkdir -p $(@D)
+	$(SYN_ENV) UNIT=$(*F) UNIT_SYN_DIR=$(@D) UNIT_PARAMS="$(SYN_PARAMS_$(*F))" \
+	  yosys -q -l $(@D)/synth.log -c syn/unit_synth.tcl
+
+# Time one unit on its own
+.SECONDEXPANSION:
+$(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl
+	$(SYN_ENV) UNIT=$* UNIT_SYN_DIR=$(@D) sta -no_splash -exit syn/unit_sta.tcl > $@
+	@grep "^unit_sta:" $@
 
 clean:
 	rm -rf $(BUILD_DIR)

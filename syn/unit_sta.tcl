@@ -18,6 +18,11 @@ read_liberty [lindex [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib] 0]
 if {[info exists ::env(ACF_ASAP7_MACROS)]} {
   read_liberty $lib_dir/fakeram7_256x256.lib
 }
+if {[info exists ::env(UNIT_BOXES)]} {
+  foreach netlist $::env(UNIT_BOXES) {
+    read_verilog $netlist
+  }
+}
 read_verilog $out_dir/${unit}_syn.v
 link_design $unit
 
@@ -36,7 +41,11 @@ set_output_delay 0 -clock clk [all_outputs]
 set sta_recovery_removal_checks_enabled 0
 
 # Summarize, then list the worst endpoints and the worst path
-puts [format "unit_sta: %s, %d flops, worst slack %.0f ps, tns %.0f ps" \
-  $unit [llength [get_cells -filter "ref_name =~ *DFF*" *]] [sta::worst_slack -max] [sta::total_negative_slack -max]]
+puts [format "unit_sta: %s, %d cells, %d flops, %d macros, worst slack %.0f ps, tns %.0f ps" \
+  $unit \
+  [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]] \
+  [llength [get_cells -hierarchical -filter "ref_name =~ *DFF*" *]] \
+  [llength [get_cells -hierarchical -filter "ref_name =~ fakeram*" *]] \
+  [sta::worst_slack -max] [sta::total_negative_slack -max]]
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
 report_checks -path_delay max -format full -fields {fanout}

@@ -37,6 +37,21 @@ if {[info exists ::env(ACF_ASAP7_MACROS)]} {
   lappend stat_args -liberty $lib_dir/fakeram7_256x256.lib
 }
 
+# Give the unit the parameters of its instances in the design
+if {[info exists ::env(UNIT_PARAMS)]} {
+  foreach param $::env(UNIT_PARAMS) {
+    lappend slang_args -G $param
+  }
+}
+
+# Keep the units synthesized on their own as black boxes
+if {[info exists ::env(UNIT_BOXES)]} {
+  foreach netlist $::env(UNIT_BOXES) {
+    read_verilog -lib $netlist
+    lappend slang_args --blackboxed-module [string map {_syn.v ""} [file tail $netlist]]
+  }
+}
+
 # Buffer against the platform driver and load so fanout shows up in the estimate
 set constr $out_dir/abc.constr
 set fd [open $constr w]
@@ -47,6 +62,21 @@ close $fd
 # Elaborate and map
 puts "unit_synth: $unit from $::env(UNIT_LIST) into $out_dir"
 read_slang -f $::env(UNIT_LIST) --top $unit {*}$slang_args
+
+# Clear the parameters that slang copies onto black-box instances, since the netlists have none
+if {[info exists ::env(UNIT_BOXES)]} {
+  tee -q -o $out_dir/box_cells.txt dump t:acf_*
+  set fd [open $out_dir/box_cells.txt]
+  set names {}
+  foreach {line name} [regexp -all -inline -line {^\s*parameter \\(\S+)} [read $fd]] {
+    lappend names $name
+  }
+  close $fd
+  foreach name [lsort -unique $names] {
+    setparam -unset $name t:acf_*
+  }
+}
+
 hierarchy -top $unit
 synth -top $unit -flatten -nordff
 

@@ -1,0 +1,2 @@
+--unroll-limit=2000000
+-f rtl/acf.f
