@@ -17,6 +17,16 @@ verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-ini
 
 mkdir -p "$build_dir/logs"
 
+# Cache the C++ compile, so rebuilds after a small change (mutants) are quick
+if command -v ccache > /dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build_dir")/ccache}
+  export CCACHE_NOHASHDIR=1
+  verilator_flags+=(-MAKEFLAGS "OBJCACHE=ccache")
+  echo "run_tests: compiling through ccache, cache $CCACHE_DIR"
+else
+  echo "run_tests: ccache not found, compiling without a cache"
+fi
+
 # Read the list: name, testbench, known-issue flag, plusargs
 mapfile -t entries < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 if [[ -n "$filter" ]]; then
