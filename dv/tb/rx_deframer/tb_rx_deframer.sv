@@ -103,6 +103,7 @@ module tb_rx_deframer;
   int mode_mismatches;
   int ready_percent;
   bit stop_stream;
+  bit lock_held;
   logic [OH_FC_W-1:0] far_counter;
 
   // Clock and cycle count
@@ -220,7 +221,7 @@ module tb_rx_deframer;
     foreach (plan[i]) begin
       frame_words_t words;
       if (stop_stream) return;
-      if (plan[i].relock || i == 0) begin
+      if (plan[i].relock || (i == 0 && !lock_held)) begin
         align_deframer_in_frame = 1'b0;
         idle(LOCK_GAP);
         align_deframer_in_frame = 1'b1;
@@ -362,6 +363,21 @@ module tb_rx_deframer;
     add_frame(make_mode(CHAN_4X100), CHAN_4X100);
     add_frame(make_mode(CHAN_4X100), CHAN_4X100);
     run_plan("reserved CUR_CHAN at lock");
+  endtask
+
+  // Take the first frame after a reset as the reference, even with the lock held through it
+  task automatic test_reset_in_frame();
+    far_counter = 32'(2000 + random.below(1000));
+    rst_n = 1'b0;
+    align_deframer_in_frame = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    report.note("4x100G stream with the lock held through reset");
+    lock_held = 1'b1;
+    repeat (5) add_frame(make_mode(CHAN_4X100), CHAN_4X100);
+    run_plan("lock held through reset");
+    lock_held = 1'b0;
   endtask
 
   // DR-6: single mode ID errors never change the channelization
@@ -778,6 +794,7 @@ module tb_rx_deframer;
     mode_mismatches = 0;
     ready_percent = 100;
     stop_stream = 1'b0;
+    lock_held = 1'b0;
     report.note($sformatf("test %s, seed %0d", test_name, seed));
     reset_dut();
 
@@ -788,6 +805,7 @@ module tb_rx_deframer;
       "deframer_gcc_drop": test_gcc_drop();
       "deframer_lomf_directed": test_lomf_directed();
       "deframer_lomf_random": test_lomf_random();
+      "deframer_reset_in_frame": test_reset_in_frame();
       default: $fatal(1, "tb_rx_deframer: unknown test %s", test_name);
     endcase
     report.finish();
