@@ -10,7 +10,7 @@ waived=dv/mutants/waived.tsv
 build_dir=${BUILD_DIR:-build/mutants}
 jobs=${JOBS:-$(nproc)}
 
-# Units, their file lists and the test that must catch a fault in them
+# Units, their sources (file lists or files) and the test that must catch a fault in them
 declare -A unit_list=(
   [client_tx]=rtl/tx/acf_client_tx.f
   [tx_framer]=rtl/tx/acf_tx_framer.f
@@ -22,7 +22,15 @@ declare -A unit_list=(
   [dec_lane]=rtl/core/acf_dec_lane.f
   [rx_deframer]=rtl/rx/acf_rx_deframer.f
   [client_rx]=rtl/rx/acf_client_rx.f
+  [dec_core]="rtl/core/acf_iter_sched.sv rtl/core/acf_dec_core.sv"
+  [upd_path]="rtl/core/acf_set_mem.sv rtl/core/acf_lane_read_mux.sv rtl/core/acf_gen_buffer.sv
+    rtl/core/acf_accept_group.sv rtl/core/acf_accept_rank.sv rtl/core/acf_accept.sv
+    rtl/core/acf_syn_queue.sv rtl/core/acf_retire_scan.sv rtl/core/acf_upd_path.sv"
+  [window_mem]="rtl/core/acf_delay_line.sv rtl/core/acf_fm_bank.sv rtl/core/acf_flip_map.sv
+    rtl/core/acf_block_table.sv rtl/core/acf_out_seq.sv rtl/core/acf_out_merge.sv
+    rtl/core/acf_window_mem.sv"
 )
+core_tests="dec_core_ratio_1e-3_w2|dec_core_ratio_2e-3_w4|dec_core_burst_640_w6|dec_core_relock|dec_core_wseq_6-2"
 declare -A unit_test=(
   [client_tx]="tx_100g|tx_chan_change|tx_inactive"
   [tx_framer]="tx_gcc|tx_400g"
@@ -32,9 +40,24 @@ declare -A unit_test=(
   [frame_aligner]="frame_aligner_threshold|frame_aligner_loss"
   [syn_gen]="syn_gen_random|syn_gen_encoded"
   [dec_lane]="dec_lane_vectors|dec_lane_random"
-  [rx_deframer]="deframer_mode_errors|deframer_gcc_drop|deframer_gcc_srst|deframer_chan_relock|deframer_lomf_directed|deframer_lomf_random"
-  [client_rx]="none"
+  [rx_deframer]="deframer_mode_errors|deframer_gcc_drop|deframer_gcc_srst|deframer_chan_relock|deframer_lomf_directed|deframer_lomf_random|deframer_reset_in_frame"
+  [client_rx]="rx_clean_w2"
+  [dec_core]=$core_tests
+  [upd_path]=$core_tests
+  [window_mem]="window_mem_queues|window_mem_dense|window_mem_flush"
 )
+
+# List the source files of one unit, packages left out
+unit_files() {
+  local entry
+  for entry in ${unit_list[$1]}; do
+    if [[ "$entry" == *.f ]]; then
+      cat "$entry"
+    else
+      echo "$entry"
+    fi
+  done | grep -v '_pkg.sv$' | grep -v '^rtl/pkg/'
+}
 
 # Fixed operator list: pattern and replacement, tried in this order
 op_old=(' == ' ' != ' ' && ' ' || ' ' >= ' ' + ' ' - ' ' ^ ' ' & ' "1'b1" "1'b0")
@@ -48,7 +71,7 @@ draw() {
   local candidates
   candidates=$(mktemp)
   for unit in "${!unit_list[@]}"; do
-    grep -v '_pkg.sv$' "${unit_list[$unit]}" | grep -v '^rtl/pkg/' | while read -r file; do
+    unit_files "$unit" | while read -r file; do
       grep -n '' "$file" | grep -v -E '^[0-9]+:\s*//' | grep -v -E '^[0-9]+:\s*(input|output|logic|localparam|parameter|typedef)' |
         while IFS= read -r numbered; do
           local number=${numbered%%:*}
