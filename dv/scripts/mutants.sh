@@ -117,13 +117,20 @@ draw() {
   echo "mutants: table has $(grep -v "^#" "$table" | wc -l) rows"
 }
 
+# Copy the sources into a folder of the build, so every copy has the same relative paths
+make_copy() {
+  local copy=$1
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv sw "$copy/"
+}
+
 # Apply one mutant to a copy and run its test
 run_row() {
   local id=$1 unit=$2 file=$3 number=$4 class=$5 old=$6 new=$7 test=$8
   local copy="$build_dir/$id"
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r rtl dv sw "$copy/"
+  local started=$SECONDS
+  make_copy "$copy"
   if [[ "$(sed -n "${number}p" "$copy/$file")" != "$old" ]]; then
     echo "GONE $id line $file:$number no longer holds its old text"
     return
@@ -134,22 +141,42 @@ lines = open(path).read().split("\n")
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
   if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 dv/scripts/run_tests.sh > run.log 2>&1); then
-    echo "SURVIVED $id ($unit, $class) against $test"
-  elif grep -q "build of tb_.* failed" "$copy/run.log"; then
+    echo "SURVIVED $id ($unit, $class) against $test in $((SECONDS - started)) s"
+    return
+  fi
+  if grep -q "build of tb_.* failed" "$copy/run.log"; then
     echo "NOBUILD $id ($unit, $class) does not build"
-  else
-    echo "KILLED $id ($unit, $class) by $test"
+    return
+  fi
+
+  # Count a failing test as a catch only when it did not run into the wall-clock time-out
+  local name catchers=() timeouts=()
+  for name in $(sed -n 's/^run_tests: \(.*\) FAILED, log .*/\1/p' "$copy/run.log"); do
+    if grep -q 'wall-clock time-out' "$copy/build/logs/$name.log"; then
+      timeouts+=("$name")
+    else
+      catchers+=("$name")
+    fi
+  done
+  if [[ ${#catchers[@]} -gt 0 ]]; then
+    echo "KILLED $id ($unit, $class) by ${catchers[*]} in $((SECONDS - started)) s"
     rm -rf "$copy"
+  else
+    echo "TIMEOUT $id ($unit, $class) ran into the wall-clock time-out in ${timeouts[*]:-no test}"
   fi
 }
 
 run() {
-  local rows results skipped=0
+  local rows selected=() results skipped=0
   mapfile -t rows < <(grep -v '^#' "$table")
   mkdir -p "$build_dir"
+  build_dir=$(realpath "$build_dir")
   results="$build_dir/results.txt"
   : > "$results"
-  local parallel=$(( (jobs + 1) / 2 )) running=0
+
+  # Share one compiler cache between the copies
+  export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
+
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id unit file number class old new test <<< "$row"
     if ! grep -qx "$unit" "$active"; then
@@ -163,6 +190,30 @@ run() {
     if [[ -n "${MUTANTS:-}" ]] && ! [[ "$id" =~ ^($MUTANTS)$ ]]; then
       continue
     fi
+    selected+=("$row")
+  done
+  if [[ ${#selected[@]} -eq 0 ]]; then
+    echo "mutants: no row selected"
+    return 1
+  fi
+
+  # Run the catching tests on the unmutated sources first, which also fills the cache.
+  # A test that fails here would count every mutant as caught.
+  local tests
+  tests=$(printf '%s\n' "${selected[@]}" | cut -f8 | tr '|' '\n' | sort -u | paste -sd '|')
+  echo "mutants: running the unmutated sources against $tests"
+  make_copy "$build_dir/base"
+  if ! (cd "$build_dir/base" && BUILD_DIR=build TESTS="$tests" JOBS="$jobs" dv/scripts/run_tests.sh > run.log 2>&1); then
+    grep -E '^run_tests: .*(FAILED|failed)' "$build_dir/base/run.log"
+    echo "mutants: the unmutated sources fail their tests, see $build_dir/base/run.log"
+    echo "mutants: 0 passed, ${#selected[@]} failed"
+    return 1
+  fi
+  echo "mutants: unmutated sources pass"
+
+  local parallel=$(( (jobs + 1) / 2 )) running=0
+  for row in "${selected[@]}"; do
+    IFS=$'\t' read -r id unit file number class old new test <<< "$row"
     echo "mutants: $id ($unit, $class) against $test"
     run_row "$id" "$unit" "$file" "$number" "$class" "$old" "$new" "$test" >> "$results" &
     running=$((running + 1))

@@ -82,6 +82,9 @@ run_one() {
   if [[ -x "$binary" ]]; then
     timeout 900 "$binary" +verilator+rand+reset+2 "$@" > "$log" 2>&1
     local rc=$?
+    if [[ $rc -eq 124 ]]; then
+      echo "run_tests: wall-clock time-out after 900 s" >> "$log"
+    fi
     if [[ $rc -eq 0 ]] && grep -Eq ': [1-9][0-9]* passed, 0 failed$' "$log"; then
       verdict=PASS
     fi

@@ -1,19 +1,106 @@
 # Mutants
 
-These are deliberate test bugs: one-line faults in the RTL, each applied to a
-copy of the repository and run against the test named in its row. The product
-RTL never carries them.
+A mutant is a deliberate test bug: a one-line fault in the RTL that is
+applied to a copy of the sources and run against the test named in its row.
+The product RTL never carries a mutant.
 
-`table.tsv` lists every mutant with the unit, the file and line, whether the
+## Table
+
+`table.tsv` holds every mutant with the unit, the file and line, whether the
 line is control logic or datapath, the old and new text, and the test that
-must catch it. `dv/scripts/mutants.sh draw` drew the lines once with `shuf`
-from the units' file lists and picked each fault from a fixed operator list,
-with 15 control and 15 datapath lines. Later draws only add rows. A row leaves
-the table only when its line no longer builds or no longer exists.
+must catch it. A test column with several names separated by `|` means that
+any of them can catch the mutant.
 
-`dv/scripts/mutants.sh run` (`make mutants`) applies the rows of the units
-named in `active_units.txt`. A unit joins that list once its own tests pass.
-A mutant counts as caught when its test fails, including by the testbench's
-cycle watchdog. A build error is not a catch. `waived.tsv` lists the at most
-two mutants that are waived, each with the reason it cannot change the
-behaviour at the ports; neither has been proved equivalent by a tool.
+`dv/scripts/mutants.sh draw` lists every line of the units' sources that
+contains one of the fixed operators, draws from that list with `shuf` and a
+fixed random source, and takes the first operator found on the drawn line.
+It only adds rows, and it stops when the table holds 30 rows, at most 15 of
+them control and 15 datapath. A line counts as control when it names a
+valid, ready, state, count, pointer, enable or similar signal. The table is
+committed before any new row is run.
+
+| Old operator | New operator |
+|---|---|
+| `==` | `!=` |
+| `!=` | `==` |
+| `&&` | `\|\|` |
+| `\|\|` | `&&` |
+| `>=` | `>` |
+| `+` | `-` |
+| `-` | `+` |
+| `^` | `\|` |
+| `&` | `\|` |
+| `1'b1` | `1'b0` |
+| `1'b0` | `1'b1` |
+
+## Units and tests
+
+| Unit | Sources | Catching test |
+|---|---|---|
+| client_tx | `rtl/tx/acf_client_tx.f` | `tx_100g`, `tx_chan_change`, `tx_inactive` |
+| tx_framer | `rtl/tx/acf_tx_framer.f` | `tx_gcc`, `tx_400g` |
+| stc_encoder | `rtl/tx/acf_stc_encoder.f` | `stc_encoder_model`, `stc_encoder_galois` |
+| line_stage | `rtl/line/acf_line_stage.f` | `tx_err_ratio`, `tx_err_burst`, `tx_prbs` |
+| ctl | `rtl/ctl/acf_ctl.f` | `apb_regs`, `tx_chan_change` |
+| frame_aligner | `rtl/rx/acf_frame_aligner.f` | `frame_aligner_threshold`, `frame_aligner_loss` |
+| syn_gen | `rtl/rx/acf_syn_gen.f` | `syn_gen_random`, `syn_gen_encoded` |
+| dec_lane | `rtl/core/acf_dec_lane.f` | `dec_lane_vectors`, `dec_lane_random` |
+| rx_deframer | `rtl/rx/acf_rx_deframer.f` | the six `deframer_*` tests, and `deframer_reset_in_frame` for rows drawn after it was added |
+| client_rx | `rtl/rx/acf_client_rx.f` | `rx_clean_w2` |
+| dec_core | scheduler and core top | `dec_core_ratio_1e-3_w2`, `dec_core_ratio_2e-3_w4`, `dec_core_burst_640_w6`, `dec_core_relock`, `dec_core_wseq_6-2` |
+| upd_path | update path, acceptance and syndrome queues | as dec_core |
+| window_mem | window memory, flip-map banks and output | `window_mem_queues`, `window_mem_dense`, `window_mem_flush` |
+
+Packages are never drawn. The decoding-core units list their files in
+`dv/scripts/mutants.sh`, because the core file lists overlap.
+
+## Running
+
+`make mutants` runs `dv/scripts/mutants.sh run` on the rows of the units in
+`active_units.txt`, except the waived rows. A unit joins that list once its
+own tests pass and every one of its rows is caught. To run named rows, set
+`MUTANTS` to a regular expression of row names:
+
+```
+MUTANTS='M27|M31' BUILD_DIR=build JOBS=2 dv/scripts/mutants.sh run
+```
+
+The script first runs every catching test on an unmutated copy and stops if
+one fails, because a failing test would count every mutant as caught. It then
+applies each row to its own copy under the build folder and runs the row's
+tests there, `(JOBS + 1) / 2` copies at a time.
+
+| Result | Meaning |
+|---|---|
+| `KILLED` | A test failed, by a check, an assertion or the testbench's cycle watchdog |
+| `SURVIVED` | Every test passed |
+| `NOBUILD` | The copy does not build, which is no catch |
+| `TIMEOUT` | A test ran into the 900 s wall-clock limit of `run_tests.sh` and none failed otherwise, which is no catch |
+| `GONE` | The row's line no longer holds its old text |
+
+Every copy compiles its C++ through ccache with one cache in the build
+folder (`CCACHE_DIR`). The copies share the relative paths of the
+repository, so a mutant recompiles only the C++ of the module it changes.
+Without ccache on the path, every mutant compiles its testbench in full.
+
+## Waivers
+
+`waived.tsv` lists at most two waived mutants, each with the reason it cannot
+change the behaviour at the ports. M26 and M28 are waived by reasoning. No
+further waiver is possible, so a new survivor needs a new test or a proof
+of equivalence.
+
+## Rows that left the table
+
+| Row | Reason |
+|---|---|
+| M33 | The generate condition it changes does not build |
+| M45 | Its line in `acf_shadow.sv` was rewritten when an N_LOCK below two was taken as two |
+| M38 | The five-stage lane computes the parity mismatch from `bch_count_q4` and `syn_q[4]`, so the statement with `bch_count_q6` is gone |
+| M46 | The five-stage lane computes `linear_num` from `s1_fifth`, so the statement with `gf_mul(s1_square, denominator)` is gone |
+| M47 | The five-stage lane computes the locators from `root_scale_q2` and `syn_q[2]`, so the statement with stage 4 names is gone |
+| M50 | The five-stage lane selects on `kind_q2`, so the statement with `kind_q4` is gone |
+
+M48 keeps its statement, which the five-stage lane moved unchanged from
+line 218 to line 179 of `acf_dec_lane.sv`, so its line number follows the
+statement.
