@@ -44,7 +44,7 @@ declare -A unit_test=(
   [client_rx]="rx_clean_w2"
   [dec_core]=$core_tests
   [upd_path]=$core_tests
-  [window_mem]="window_mem_queues|window_mem_dense|window_mem_flush"
+  [window_mem]="window_mem_queues|window_mem_dense|window_mem_flush|window_mem_bypass"
 )
 
 # List the source files of one unit, packages left out

@@ -10,6 +10,8 @@ module tb_window_mem;
   localparam int WATCHDOG_CYCLES = 1_000_000;
   localparam int OPEN_BLOCKS = 3;
   localparam int FIRST_OUT_SLOT = 1;
+  localparam int BYPASS_DROP_PAIR = 40;
+  localparam int BYPASS_RESTORE_PAIR = 200;
 
   logic clk;
   logic rst_n;
@@ -64,9 +66,64 @@ module tb_window_mem;
   int focus_slot;
   logic [BLOCK_SLOTS-1:0] slot_open;
   logic [FM_BANKS-1:0][FM_ADDR_W-1:0] last_addr;
+  bit bypass_test;
+  longint frames_sent;
+  logic [LINE_W-1:0] sent_data[longint];
+  longint out_frame;
+  int bypass_frames;
+  int bypass_pairs;
+  int bypass_errors;
+  int bypass_drops;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Compare a bypassed row pair with the line data sent
+  function automatic void check_bypassed(rx_word_t word);
+    logic [LINE_W-1:0] expected;
+    if (out_frame < 0) return;
+    expected = sent_data[out_frame*WORDS_PER_FRAME+longint'(word.word)];
+    bypass_pairs++;
+    if (word.data != expected) begin
+      bypass_errors++;
+      if (bypass_errors <= 5)
+        $display("tb_window_mem: cycle %0d, row pair %0d of frame %0d is not the raw line data",
+                 cycle, word.word, out_frame);
+    end
+  endfunction
+
+  // Find the frame of each output frame by its row pair 0, then check every row pair
+  always @(posedge clk) begin
+    if (rst_n && bypass_test && window_deframer_word.valid) begin
+      if (window_deframer_word.word == '0) begin
+        out_frame = -1;
+        for (longint frame = 0; frame < frames_sent; frame++) begin
+          if (sent_data[frame*WORDS_PER_FRAME] == window_deframer_word.data) out_frame = frame;
+        end
+        if (out_frame < 0) begin
+          bypass_errors++;
+          $display("tb_window_mem: cycle %0d, row pair 0 matches no frame sent", cycle);
+        end else begin
+          bypass_frames++;
+        end
+      end
+      check_bypassed(window_deframer_word);
+      if (window_deframer_next_word.valid) check_bypassed(window_deframer_next_word);
+    end
+  end
+
+  // Drop FEC bypass in the middle of every output frame, far from the read of row pair 0
+  always @(negedge clk) begin
+    if (bypass_test && window_deframer_word.valid) begin
+      if (int'(window_deframer_word.word) >= BYPASS_DROP_PAIR
+          && int'(window_deframer_word.word) < BYPASS_RESTORE_PAIR) begin
+        if (ctl_window_fec_bypass) bypass_drops++;
+        ctl_window_fec_bypass <= 1'b0;
+      end else begin
+        ctl_window_fec_bypass <= 1'b1;
+      end
+    end
+  end
 
   // Count cycles and stop a hung run
   initial cycle = 0;
@@ -153,7 +210,11 @@ module tb_window_mem;
     held = 0;
     slot_open = '0;
     for (int frame = 0; frame < blocks + OPEN_BLOCKS + 2; frame++) begin
+      frames_sent++;
       for (int k = 0; k < WORDS_PER_FRAME; k++) begin
+        logic [LINE_W-1:0] line_data;
+        line_data = rng.line_word();
+        sent_data[(frames_sent-1)*WORDS_PER_FRAME+longint'(k)] = line_data;
         @(negedge clk);
         sched_window_close <= '0;
         sched_window_clear <= '0;
@@ -161,7 +222,7 @@ module tb_window_mem;
         align_window_pair.valid <= 1'b1;
         align_window_pair.sof <= k == 0;
         align_window_pair.word <= WORD_IDX_W'(k);
-        align_window_pair.data <= rng.line_word();
+        align_window_pair.data <= line_data;
         align_window_primer <= frame == 0;
 
         // Clear the slot of the block that opens, then open it
@@ -228,10 +289,17 @@ module tb_window_mem;
     focus_slot = -1;
     last_addr = '0;
     slot_open = '0;
+    bypass_test = test == "bypass";
+    frames_sent = 0;
+    out_frame = -1;
+    bypass_frames = 0;
+    bypass_pairs = 0;
+    bypass_errors = 0;
+    bypass_drops = 0;
     rst_n = 1'b0;
     align_window_pair = '0;
     align_window_primer = 1'b0;
-    ctl_window_fec_bypass = 1'b0;
+    ctl_window_fec_bypass = bypass_test;
     sched_core_flush = 1'b0;
     sched_window_close = '0;
     sched_window_clear = '0;
@@ -254,6 +322,11 @@ module tb_window_mem;
         request_percent = 50;
         tail_percent = 30;
         repeat_percent = 30;
+      end
+      "bypass": begin
+        request_percent = 70;
+        tail_percent = 25;
+        repeat_percent = 50;
       end
       default: $fatal(1, "tb_window_mem: unknown test %s", test);
     endcase
@@ -284,6 +357,14 @@ module tb_window_mem;
                 deferred_groups
                 ));
     report.check(blocks_closed >= blocks, $sformatf("only %0d blocks closed", blocks_closed));
+    if (bypass_test) begin
+      report.note($sformatf("%0d bypassed frames, %0d row pairs checked, bypass dropped %0d times",
+                            bypass_frames, bypass_pairs, bypass_drops));
+      report.check(bypass_errors == 0, $sformatf(
+                   "%0d bypassed row pairs differ from the line data", bypass_errors));
+      report.check(bypass_frames >= blocks && bypass_drops >= blocks, $sformatf(
+                   "only %0d bypassed frames and %0d drops of bypass", bypass_frames, bypass_drops));
+    end
     report.check(merged_groups > 0 && deferred_groups > 0, "no tail merge or no full queue");
     report.note($sformatf(
                 "words read with flips %0d, with queued entries %0d, with repeated entries %0d, in flight %0d",
