@@ -45,11 +45,11 @@ committed before any new row is run.
 | frame_aligner | `rtl/rx/acf_frame_aligner.f` | `frame_aligner_threshold`, `frame_aligner_loss` |
 | syn_gen | `rtl/rx/acf_syn_gen.f` | `syn_gen_random`, `syn_gen_encoded` |
 | dec_lane | `rtl/core/acf_dec_lane.f` | `dec_lane_vectors`, `dec_lane_random` |
-| rx_deframer | `rtl/rx/acf_rx_deframer.f` | the six `deframer_*` tests, and `deframer_reset_in_frame` for rows drawn after it was added |
-| client_rx | `rtl/rx/acf_client_rx.f` | `rx_clean_w2` |
+| rx_deframer | `rtl/rx/acf_rx_deframer.f` | the `deframer_*` tests (`deframer_reset_in_frame` only where the row names it) |
+| client_rx | `rtl/rx/acf_client_rx.f` | `rx_clean_w2`, `rx_ratio_2e-3_w2` |
 | dec_core | scheduler and core top | `dec_core_ratio_1e-3_w2`, `dec_core_ratio_2e-3_w4`, `dec_core_burst_640_w6`, `dec_core_relock`, `dec_core_wseq_6-2` |
 | upd_path | update path, acceptance and syndrome queues | as dec_core |
-| window_mem | window memory, flip-map banks and output | `window_mem_queues`, `window_mem_dense`, `window_mem_flush` |
+| window_mem | window memory, flip-map banks and output | `window_mem_queues`, `window_mem_dense`, `window_mem_flush`, `window_mem_bypass` |
 
 Packages are never drawn. The decoding-core units list their files in
 `dv/scripts/mutants.sh`, because the core file lists overlap.
@@ -82,6 +82,55 @@ Every copy compiles its C++ through ccache with one cache in the build
 folder (`CCACHE_DIR`). The copies share the relative paths of the
 repository, so a mutant recompiles only the C++ of the module it changes.
 Without ccache on the path, every mutant compiles its testbench in full.
+
+## Status
+
+| Row | Unit | Class | Result | Caught by |
+|---|---|---|---|---|
+| M25 | rx_deframer | control | killed | `deframer_chan_relock`, `deframer_mode_errors` |
+| M26 | line_stage | data | waived | |
+| M27 | frame_aligner | control | killed | `frame_aligner_loss`, `frame_aligner_threshold` |
+| M28 | client_tx | control | waived | |
+| M29 | rx_deframer | control | killed | `deframer_gcc_drop` |
+| M30 | rx_deframer | data | killed | `deframer_lomf_directed`, `deframer_lomf_random` |
+| M31 | rx_deframer | data | killed | `deframer_reset_in_frame` |
+| M32 | line_stage | control | killed in CI | one of its row's tests |
+| M34 | client_tx | control | killed in CI | one of its row's tests |
+| M35 | frame_aligner | control | killed | `frame_aligner_loss`, `frame_aligner_threshold` |
+| M36 | rx_deframer | control | killed | `deframer_lomf_directed`, `deframer_lomf_random` |
+| M37 | tx_framer | data | killed in CI | one of its row's tests |
+| M39 | ctl | control | killed | `tx_chan_change`, `apb_regs` |
+| M40 | stc_encoder | data | killed in CI | one of its row's tests |
+| M41 | frame_aligner | control | killed | `frame_aligner_loss`, `frame_aligner_threshold` |
+| M42 | rx_deframer | data | killed | `deframer_lomf_directed`, `deframer_lomf_random` |
+| M43 | tx_framer | control | killed in CI | one of its row's tests |
+| M44 | client_tx | control | killed in CI | one of its row's tests |
+| M48 | dec_lane | data | killed | `dec_lane_vectors`, `dec_lane_random` |
+| M49 | frame_aligner | data | killed | `frame_aligner_loss`, `frame_aligner_threshold` |
+| M51 | client_tx | control | killed in CI | one of its row's tests |
+| M52 | client_rx | data | killed | `rx_clean_w2` |
+| M53 | rx_deframer | data | killed | `deframer_gcc_srst`, `deframer_gcc_drop` |
+| M54 | client_rx | data | killed | `rx_ratio_2e-3_w2` |
+| M55 | rx_deframer | data | killed | `deframer_chan_relock`, `deframer_lomf_directed`, `deframer_mode_errors`, `deframer_lomf_random` |
+| M56 | window_mem | control | killed | `window_mem_bypass` |
+| M57 | window_mem | control | killed | `window_mem_dense`, `window_mem_queues`, `window_mem_flush` |
+| M58 | client_tx | data | killed | `tx_inactive`, `tx_100g`, `tx_chan_change` |
+| M59 | window_mem | data | killed | `window_mem_dense`, `window_mem_queues`, `window_mem_flush` |
+| M60 | window_mem | data | killed | `window_mem_flush` |
+
+M31 sets the reset value of the deframer's reference-lost flag to 0. It is
+only visible when `align_deframer_in_frame` is already high in the first
+cycle after reset, which the frame aligner never does. The unit contract
+still requires that the first frame after a reset is taken as the reference,
+so `deframer_reset_in_frame` holds the lock through a reset and checks that
+the first frame's channelization is adopted at once. M56 loads the frame's
+bypass flag on every row pair except 0, which is only visible when FEC
+bypass changes inside a frame. `window_mem_bypass` drops bypass in the middle
+of every output frame and checks every row pair against the line data sent.
+M54 changes which word's uncorrectable flag labels a slot that ends exactly at
+the end of the first word of a cycle. That happens only for the last slot of a
+frame, so `rx_ratio_2e-3_w2`, which has frames flagged uncorrectable, catches
+it and `rx_clean_w2` cannot.
 
 ## Waivers
 
