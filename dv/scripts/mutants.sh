@@ -174,8 +174,10 @@ run() {
   results="$build_dir/results.txt"
   : > "$results"
 
-  # Share one compiler cache between the copies
+  # Share one compiler cache between the copies, with ungrouped C++ so that a
+  # mutant recompiles only the generated files it changes
   export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
+  export OUTPUT_GROUPS=0
 
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id unit file number class old new test <<< "$row"

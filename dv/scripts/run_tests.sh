@@ -17,6 +17,12 @@ verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-ini
 
 mkdir -p "$build_dir/logs"
 
+# Keep one object per generated file when asked. Verilator otherwise groups the
+# files into one per compile job, and a one-line change then recompiles a whole group.
+if [[ -n "${OUTPUT_GROUPS:-}" ]]; then
+  verilator_flags+=(--output-groups "$OUTPUT_GROUPS")
+fi
+
 # Cache the C++ compile, so rebuilds after a small change (mutants) are quick
 if command -v ccache > /dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build_dir")/ccache}

@@ -79,9 +79,21 @@ tests there, `(JOBS + 1) / 2` copies at a time.
 | `GONE` | The row's line no longer holds its old text |
 
 Every copy compiles its C++ through ccache with one cache in the build
-folder (`CCACHE_DIR`). The copies share the relative paths of the
-repository, so a mutant recompiles only the C++ of the module it changes.
-Without ccache on the path, every mutant compiles its testbench in full.
+folder (`CCACHE_DIR`), and with `OUTPUT_GROUPS=0`, so Verilator keeps one
+object per generated file instead of grouping them per compile job. The
+copies share the relative paths of the repository, so a mutant recompiles
+only the few generated files that its change touches. Verilation itself is
+not cached. Without ccache on the path, every mutant compiles its testbench
+in full.
+
+| Run of M44 (client_tx) with `tx_100g`, `tx_chan_change`, `tx_inactive`, JOBS=2 | Wall time (s) | C++ build (s) |
+|---|---|---|
+| No cache | 291 | 158 |
+| Cache, files grouped per compile job | 238 | 114 |
+| Cache, one object per file | 137 | 8 |
+
+The unmutated top-level testbench takes about 56 s longer to compile
+without grouping (214 s against 158 s), once per run.
 
 ## Status
 
