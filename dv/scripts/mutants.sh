@@ -10,7 +10,7 @@ waived=dv/mutants/waived.tsv
 build_dir=${BUILD_DIR:-build/mutants}
 jobs=${JOBS:-$(nproc)}
 
-# Units, their file lists and the test that must catch a fault in them
+# Units, their sources (file lists or files) and the test that must catch a fault in them
 declare -A unit_list=(
   [client_tx]=rtl/tx/acf_client_tx.f
   [tx_framer]=rtl/tx/acf_tx_framer.f
@@ -22,7 +22,15 @@ declare -A unit_list=(
   [dec_lane]=rtl/core/acf_dec_lane.f
   [rx_deframer]=rtl/rx/acf_rx_deframer.f
   [client_rx]=rtl/rx/acf_client_rx.f
+  [dec_core]="rtl/core/acf_iter_sched.sv rtl/core/acf_dec_core.sv"
+  [upd_path]="rtl/core/acf_set_mem.sv rtl/core/acf_lane_read_mux.sv rtl/core/acf_gen_buffer.sv
+    rtl/core/acf_accept_group.sv rtl/core/acf_accept_rank.sv rtl/core/acf_accept.sv
+    rtl/core/acf_syn_queue.sv rtl/core/acf_retire_scan.sv rtl/core/acf_upd_path.sv"
+  [window_mem]="rtl/core/acf_delay_line.sv rtl/core/acf_fm_bank.sv rtl/core/acf_flip_map.sv
+    rtl/core/acf_block_table.sv rtl/core/acf_out_seq.sv rtl/core/acf_out_merge.sv
+    rtl/core/acf_window_mem.sv"
 )
+core_tests="dec_core_ratio_1e-3_w2|dec_core_ratio_2e-3_w4|dec_core_burst_640_w6|dec_core_relock|dec_core_wseq_6-2"
 declare -A unit_test=(
   [client_tx]="tx_100g|tx_chan_change|tx_inactive"
   [tx_framer]="tx_gcc|tx_400g"
@@ -32,9 +40,24 @@ declare -A unit_test=(
   [frame_aligner]="frame_aligner_threshold|frame_aligner_loss"
   [syn_gen]="syn_gen_random|syn_gen_encoded"
   [dec_lane]="dec_lane_vectors|dec_lane_random"
-  [rx_deframer]="deframer_mode_errors|deframer_gcc_drop|deframer_gcc_srst|deframer_chan_relock|deframer_lomf_directed|deframer_lomf_random"
-  [client_rx]="none"
+  [rx_deframer]="deframer_mode_errors|deframer_gcc_drop|deframer_gcc_srst|deframer_chan_relock|deframer_lomf_directed|deframer_lomf_random|deframer_reset_in_frame"
+  [client_rx]="rx_clean_w2|rx_ratio_2e-3_w2"
+  [dec_core]=$core_tests
+  [upd_path]=$core_tests
+  [window_mem]="window_mem_queues|window_mem_dense|window_mem_flush|window_mem_bypass"
 )
+
+# List the source files of one unit, packages left out
+unit_files() {
+  local entry
+  for entry in ${unit_list[$1]}; do
+    if [[ "$entry" == *.f ]]; then
+      cat "$entry"
+    else
+      echo "$entry"
+    fi
+  done | grep -v '_pkg.sv$' | grep -v '^rtl/pkg/'
+}
 
 # Fixed operator list: pattern and replacement, tried in this order
 op_old=(' == ' ' != ' ' && ' ' || ' ' >= ' ' + ' ' - ' ' ^ ' ' & ' "1'b1" "1'b0")
@@ -48,7 +71,7 @@ draw() {
   local candidates
   candidates=$(mktemp)
   for unit in "${!unit_list[@]}"; do
-    grep -v '_pkg.sv$' "${unit_list[$unit]}" | grep -v '^rtl/pkg/' | while read -r file; do
+    unit_files "$unit" | while read -r file; do
       grep -n '' "$file" | grep -v -E '^[0-9]+:\s*//' | grep -v -E '^[0-9]+:\s*(input|output|logic|localparam|parameter|typedef)' |
         while IFS= read -r numbered; do
           local number=${numbered%%:*}
@@ -94,13 +117,20 @@ draw() {
   echo "mutants: table has $(grep -v "^#" "$table" | wc -l) rows"
 }
 
+# Copy the sources into a folder of the build, so every copy has the same relative paths
+make_copy() {
+  local copy=$1
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv sw "$copy/"
+}
+
 # Apply one mutant to a copy and run its test
 run_row() {
   local id=$1 unit=$2 file=$3 number=$4 class=$5 old=$6 new=$7 test=$8
   local copy="$build_dir/$id"
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r rtl dv sw "$copy/"
+  local started=$SECONDS
+  make_copy "$copy"
   if [[ "$(sed -n "${number}p" "$copy/$file")" != "$old" ]]; then
     echo "GONE $id line $file:$number no longer holds its old text"
     return
@@ -111,22 +141,44 @@ lines = open(path).read().split("\n")
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
   if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 dv/scripts/run_tests.sh > run.log 2>&1); then
-    echo "SURVIVED $id ($unit, $class) against $test"
-  elif grep -q "build of tb_.* failed" "$copy/run.log"; then
+    echo "SURVIVED $id ($unit, $class) against $test in $((SECONDS - started)) s"
+    return
+  fi
+  if grep -q "build of tb_.* failed" "$copy/run.log"; then
     echo "NOBUILD $id ($unit, $class) does not build"
-  else
-    echo "KILLED $id ($unit, $class) by $test"
+    return
+  fi
+
+  # Count a failing test as a catch only when it did not run into the wall-clock time-out
+  local name catchers=() timeouts=()
+  for name in $(sed -n 's/^run_tests: \(.*\) FAILED, log .*/\1/p' "$copy/run.log"); do
+    if grep -q 'wall-clock time-out' "$copy/build/logs/$name.log"; then
+      timeouts+=("$name")
+    else
+      catchers+=("$name")
+    fi
+  done
+  if [[ ${#catchers[@]} -gt 0 ]]; then
+    echo "KILLED $id ($unit, $class) by ${catchers[*]} in $((SECONDS - started)) s"
     rm -rf "$copy"
+  else
+    echo "TIMEOUT $id ($unit, $class) ran into the wall-clock time-out in ${timeouts[*]:-no test}"
   fi
 }
 
 run() {
-  local rows results skipped=0
+  local rows selected=() results skipped=0
   mapfile -t rows < <(grep -v '^#' "$table")
   mkdir -p "$build_dir"
+  build_dir=$(realpath "$build_dir")
   results="$build_dir/results.txt"
   : > "$results"
-  local parallel=$(( (jobs + 1) / 2 )) running=0
+
+  # Share one compiler cache between the copies, with ungrouped C++ so that a
+  # mutant recompiles only the generated files it changes
+  export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
+  export OUTPUT_GROUPS=0
+
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id unit file number class old new test <<< "$row"
     if ! grep -qx "$unit" "$active"; then
@@ -140,6 +192,30 @@ run() {
     if [[ -n "${MUTANTS:-}" ]] && ! [[ "$id" =~ ^($MUTANTS)$ ]]; then
       continue
     fi
+    selected+=("$row")
+  done
+  if [[ ${#selected[@]} -eq 0 ]]; then
+    echo "mutants: no row selected"
+    return 1
+  fi
+
+  # Run the catching tests on the unmutated sources first, which also fills the cache.
+  # A test that fails here would count every mutant as caught.
+  local tests
+  tests=$(printf '%s\n' "${selected[@]}" | cut -f8 | tr '|' '\n' | sort -u | paste -sd '|')
+  echo "mutants: running the unmutated sources against $tests"
+  make_copy "$build_dir/base"
+  if ! (cd "$build_dir/base" && BUILD_DIR=build TESTS="$tests" JOBS="$jobs" dv/scripts/run_tests.sh > run.log 2>&1); then
+    grep -E '^run_tests: .*(FAILED|failed)' "$build_dir/base/run.log"
+    echo "mutants: the unmutated sources fail their tests, see $build_dir/base/run.log"
+    echo "mutants: 0 passed, ${#selected[@]} failed"
+    return 1
+  fi
+  echo "mutants: unmutated sources pass"
+
+  local parallel=$(( (jobs + 1) / 2 )) running=0
+  for row in "${selected[@]}"; do
+    IFS=$'\t' read -r id unit file number class old new test <<< "$row"
     echo "mutants: $id ($unit, $class) against $test"
     run_row "$id" "$unit" "$file" "$number" "$class" "$old" "$new" "$test" >> "$results" &
     running=$((running + 1))

@@ -17,6 +17,22 @@ verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-ini
 
 mkdir -p "$build_dir/logs"
 
+# Keep one object per generated file when asked. Verilator otherwise groups the
+# files into one per compile job, and a one-line change then recompiles a whole group.
+if [[ -n "${OUTPUT_GROUPS:-}" ]]; then
+  verilator_flags+=(--output-groups "$OUTPUT_GROUPS")
+fi
+
+# Cache the C++ compile, so rebuilds after a small change (mutants) are quick
+if command -v ccache > /dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build_dir")/ccache}
+  export CCACHE_NOHASHDIR=1
+  verilator_flags+=(-MAKEFLAGS "OBJCACHE=ccache")
+  echo "run_tests: compiling through ccache, cache $CCACHE_DIR"
+else
+  echo "run_tests: ccache not found, compiling without a cache"
+fi
+
 # Read the list: name, testbench, known-issue flag, plusargs
 mapfile -t entries < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 if [[ -n "$filter" ]]; then
@@ -72,6 +88,9 @@ run_one() {
   if [[ -x "$binary" ]]; then
     timeout 900 "$binary" +verilator+rand+reset+2 "$@" > "$log" 2>&1
     local rc=$?
+    if [[ $rc -eq 124 ]]; then
+      echo "run_tests: wall-clock time-out after 900 s" >> "$log"
+    fi
     if [[ $rc -eq 0 ]] && grep -Eq ': [1-9][0-9]* passed, 0 failed$' "$log"; then
       verdict=PASS
     fi
