@@ -140,7 +140,7 @@ path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 lines = open(path).read().split("\n")
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
-  if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 dv/scripts/run_tests.sh > run.log 2>&1); then
+  if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 STOP_AT_FAIL=1 dv/scripts/run_tests.sh > run.log 2>&1); then
     echo "SURVIVED $id ($unit, $class) against $test in $((SECONDS - started)) s"
     return
   fi

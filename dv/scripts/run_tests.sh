@@ -17,11 +17,10 @@ verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-ini
 
 mkdir -p "$build_dir/logs"
 
-# Keep one object per generated file when asked. Verilator otherwise groups the
-# files into one per compile job, and a one-line change then recompiles a whole group.
-if [[ -n "${OUTPUT_GROUPS:-}" ]]; then
-  verilator_flags+=(--output-groups "$OUTPUT_GROUPS")
-fi
+# Keep one object per generated file. Verilator otherwise groups the files into
+# one per compile job, so a one-line change recompiles a whole group and the
+# largest group holds the build up.
+verilator_flags+=(--output-groups "${OUTPUT_GROUPS:-0}")
 
 # Cache the C++ compile, so rebuilds after a small change (mutants) are quick
 if command -v ccache > /dev/null; then
@@ -98,11 +97,18 @@ run_one() {
     echo "no binary for tb_$bench" > "$log"
   fi
   echo "$verdict $known $name"
+
+  # Stop the list at the first unexpected failure when asked, since one catch decides a mutant
+  if [[ -n "${STOP_AT_FAIL:-}" && "$verdict" == FAIL && "$known" != known ]]; then
+    exit 255
+  fi
 }
 export -f run_one
 export build_dir
 
-results=$(printf '%s\n' "${entries[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
+run_parallel=$jobs
+[[ -n "${STOP_AT_FAIL:-}" ]] && run_parallel=1
+results=$(printf '%s\n' "${entries[@]}" | xargs -P "$run_parallel" -L 1 bash -c 'run_one "$@"' _ 2> /dev/null)
 
 passed=0
 failed=0
