@@ -68,7 +68,9 @@ MUTANTS='M27|M31' BUILD_DIR=build JOBS=2 dv/scripts/mutants.sh run
 The script first runs every catching test on an unmutated copy and stops if
 one fails, because a failing test would count every mutant as caught. It then
 applies each row to its own copy under the build folder and runs the row's
-tests there, `(JOBS + 1) / 2` copies at a time.
+tests there one after another, in the order of the test list, `(JOBS + 1) / 2`
+copies at a time. A copy stops at its first failing test, because one catch
+decides the row.
 
 | Result | Meaning |
 |---|---|
@@ -79,8 +81,8 @@ tests there, `(JOBS + 1) / 2` copies at a time.
 | `GONE` | The row's line no longer holds its old text |
 
 Every copy compiles its C++ through ccache with one cache in the build
-folder (`CCACHE_DIR`), and with `OUTPUT_GROUPS=0`, so Verilator keeps one
-object per generated file instead of grouping them per compile job. The
+folder (`CCACHE_DIR`), and `run_tests.sh` has Verilator keep one object per generated file
+instead of grouping them per compile job. The
 copies share the relative paths of the repository, so a mutant recompiles
 only the few generated files that its change touches. Verilation itself is
 not cached. Without ccache on the path, every mutant compiles its testbench
