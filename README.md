@@ -25,8 +25,8 @@ overall parity bit.
 |---|---|
 | Transmit path | Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model |
 | Receive front end | Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level |
-| Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset |
-| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and a change of W from 6 to 2 (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_6_2`). Re-lock and GCC overflow do not match yet, see Known issues |
+| Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data |
+| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`) |
 | Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench that reads its offsets and fields from `sw/acf_regs.h` |
 
 ## Documents
@@ -51,6 +51,8 @@ runs everything that CI runs.
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` of the units in `dv/mutants/active_units.txt` to copies and runs each against its test |
 | `make vectors` | Regenerates the galois vectors in `dv/tests/cases/` |
+| `make unit-synth UNIT=... UNIT_LIST=...` | Synthesizes one unit for ASAP7 at the slow corner and times it at 3.0 ns |
+| `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times it at 3.0 ns. Outside CI |
 
 The test command is `make test`.
 
@@ -61,25 +63,47 @@ before placement, at the slow corner with an ideal clock.
 
 | Figure | Target | Measured | Target of the requirements |
 |---|---|---|---|
-| Receive latency at the ports, line word to client word | `make test` (`rx_clean_w*`, `rx_ratio_*`, `rx_burst_*`) | 320 W + 58 to 320 W + 59 cycles for W = 2 to 6 (698 to 1,979), by the position of the word in the frame, the same with and without errors and bursts | at most W x 320 + 64, identical under any error pattern |
+| Receive latency at the ports, line word to client word | `make test` (`rx_clean_w*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`) | 320 W + 58 to 320 W + 59 cycles for W = 2 to 6 (698 to 1,979), by the position of the word in the frame, the same with and without errors and bursts, through the transmitter and receiver at ratios up to 4e-3, and never above the highest W's figure across a change of W | at most W x 320 + 64, identical under any error pattern |
 | Window latency, generator write to window output | `make test` (`dec_core_clean_w*`) | 320 W + 46 cycles for every row pair, RTL and model | |
 | Transmit latency L_TX, constant for every slot | `make test` (`tx_*`) | 10 cycles | at most 32, constant |
 | Aligner lock, all 1,280 offsets | `make test` (`frame_aligner_offsets`) | second marker, at most 332 words after reset release | within 4 frames |
 | Aligner hold at an input error ratio of 1e-2 | `make test` (`frame_aligner_noisy`) | 2,000 frames, 0 bad markers, 0 losses | holds lock |
 | Decoder lane latency | `make test` (`dec_lane_*`) | 5 cycles | with the request stages and acceptance, fits the 13-cycle slot gap |
 | W sequences 6-2, 6-2-6, 6-5-6, 4-2-3, 2-6-2 in the model | `make test` (`rx_model_wseq_*`) | the table of the architecture document, no row pair lost or repeated | no word lost or repeated |
+| W changes 6-2, 2-6, 6-5-6, 4-2-3 and a random sequence end to end | `make test` (`rx_w_change_*`) | every client word delivered once, bit for bit equal to the model, catch-up at the specified rate | no word lost or repeated |
 
-| Unit | Target | Cells | Flops | Worst slack at 3.0 ns (ps) |
-|---|---|---|---|---|
-| acf_ctl | `make unit-synth` | 4,645 | 811 | 1,656 |
-| acf_tx_framer | `make unit-synth` | 32,338 | 7,901 | 2,312 |
-| acf_line_stage | `make unit-synth` | 60,750 | 5,674 | 1,346 |
-| acf_client_tx | `make unit-synth` | 87,889 | 15,485 | 2,389 |
-| acf_stc_encoder | `make unit-synth` | 315,455 | 48,914 | 2,276 |
-| acf_syn_gen | `make unit-synth` | 319,662 | 46,441 | 2,316 |
-| acf_frame_aligner | `make unit-synth` | 194,274 | 9,159 | 1,724 |
-| acf_dec_lane, five stages | `make unit-synth` | 19,571 | 387 | 1,680 |
-| acf_fm_bank, one of 80, with its RAM macro (`ACF_ASAP7_MACROS=1`) | `make unit-synth` | 14,418 | 1,467 | 2,199 |
+| Unit | Target | Instances | Cells | Flops | Macros | Worst slack at 3.0 ns (ps) |
+|---|---|---|---|---|---|---|
+| acf_ctl | `make synth` | 1 | 4,688 | 805 | 0 | 1,686 |
+| acf_client_tx | `make synth` | 1 | 87,952 | 15,485 | 0 | 2,358 |
+| acf_tx_framer | `make synth` | 1 | 31,956 | 7,902 | 0 | 2,288 |
+| acf_stc_encoder | `make synth` | 1 | 315,455 | 48,914 | 0 | 2,276 |
+| acf_line_stage | `make synth` | 1 | 62,135 | 5,940 | 0 | 1,346 |
+| acf_frame_aligner | `make synth` | 1 | 194,274 | 9,159 | 0 | 1,724 |
+| acf_syn_gen | `make synth` | 1 | 319,662 | 46,441 | 0 | 2,316 |
+| acf_iter_sched | `make synth` | 1 | 509 | 71 | 0 | 2,196 |
+| acf_set_mem | `make synth` | 7 | 164,723 | 23,040 | 0 | 2,402 |
+| acf_lane_read_mux | `make synth` | 1 | 3,886 | 551 | 0 | 2,626 |
+| acf_dec_lane, five stages | `make synth` | 16 | 19,597 | 377 | 0 | 1,693 |
+| acf_accept_group | `make unit-synth` | 1 | 239,650 | 6,086 | 0 | 1,884 |
+| acf_accept_rank, acf_accept | `make synth` | 1 each | not finished | | | |
+| acf_syn_queue | `make synth` | 128 | 737 | 155 | 0 | 2,572 |
+| acf_gen_buffer | `make synth` | 1 | 30,277 | 5,376 | 0 | 2,434 |
+| acf_retire_scan | `make synth` | 1 | 6,070 | 15 | 0 | 850 |
+| acf_block_table | `make synth` | 1 | 686 | 126 | 0 | 2,521 |
+| acf_out_seq | `make synth` | 1 | 778 | 104 | 0 | 2,261 |
+| acf_delay_line | `make synth` | 1 | 38,206 | 6,434 | 40 | 1,748 |
+| acf_fm_bank, with its RAM macro | `make unit-synth` (`ACF_ASAP7_MACROS=1`) | 80 | 10,500 | 1,467 | 1 | 2,265 |
+| acf_out_merge | `make synth` | 1 | 71,467 | 17,463 | 0 | 1,559 |
+| acf_window_mem, as a hierarchy with its 80 banks (before the bank was rebuilt) | `make synth` | 1 | 2,052,817 | 144,071 | 120 | 1,474 |
+| acf_rx_deframer | `make synth` | 1 | 63,192 | 13,696 | 0 | 1,956 |
+| acf_client_rx | `make synth` | 1 | 79,273 | 5,077 | 0 | 2,119 |
+
+Each unit is timed on its own with its ports at zero delay, so a path that
+crosses units is not in these figures. The slowest unit, the retire scan,
+starts at an input port that a scheduler flop drives, so its slack at the top
+will be lower. The window memory's own logic outside the banks, mostly the
+read-side selection of the flip map, is about 788,000 cells.
 
 The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
 stages. Its slowest stage now holds the inverse table and two
@@ -109,13 +133,13 @@ queue and cycle.
 
 | Issue | Reason |
 |---|---|
-| Four end-to-end tests through the decoder fail and are flagged known: `rx_relock_1e-3`, `rx_relock_2e-3`, `rx_gcc_e2e` and `rx_ratio_1e-3_w3` | At a loss of frame and re-lock the RTL gives one client word more and four fewer than the model around the re-lock, and RX_FRAMES reads one more. In `rx_gcc_e2e` the GCC bytes lost to the full 512-byte FIFO (997) disagree with GCC_DROP (768). In `rx_ratio_1e-3_w3` the RTL matches the model in every word, but one word leaves with a residual error that the model also leaves, and the testbench's check that every client word was sent does not allow for that. Which side is wrong against the specification is not decided for the first two |
-| Design review cases DR-2 (directed W = 2 case against the model), DR-6 in receive bypass, SR-3, SR-4, AR-6 and the top-level form of DR-4 have no passing RTL test | `doc/design_review.rst` marks each one. DR-1 and DR-5 pass at the top level (`rx_burst_*`, `rx_w_change_6_2`), and DR-3 and DR-4 at the core level (`dec_core_*`) |
-| The acceptance and syndrome queues have no synthesis figure, and the flip-map queues miss the area aim | Yosys did not finish the acceptance wrapper (`syn/acf_accept_unit.sv`) within 64 minutes on a loaded machine, and a second run was still in progress after 45 minutes at this landing, so its timing at 3.0 ns and its cells are not measured; about 47,000 flops are estimated. One flip-map bank with its queue is 14,418 cells, so the 80 come to about 1.15 million cells against an aim of 500,000 for acceptance and queues together, before the read-side selection of the flip map. Keeping the queue masks in a narrower form is the next step |
-| The first invariant (stored syndromes equal those of the corrected data) is checked in the reference model only, not by a bound assertion on the RTL | The RTL's outputs match the model in every cycle in `dec_core_*`, which checks it there, but a checker that recomputes the syndromes of the RTL's corrected blocks is not written |
+| `rx_random_resets` fails and is flagged known | Under random resets in mid-traffic with the line looped back, BEI_ACC reads differ from the model by up to one frame's BEI (for example 1,257 read against 629 expected) after a reset. Client words, RX_FRAMES and the other counters match. Which side is wrong against the specification is not decided |
+| Design review cases SR-3, SR-4 and AR-6 have no RTL test | `doc/design_review.rst` marks each one |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. No model run has shown such a deferral |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts). The column half of each set gets one useful decode at W = 2 |
-| Coverage, formal proofs, `make synth` of the full design and `make pnr` are not built | Not started |
-| Only the transmit units' mutants run in CI (`dv/mutants/active_units.txt`), and the table holds 29 rows | The aligner, control and deframer rows were run once outside CI (`make mutants` with those units listed). M25, M27, M29, M30, M35, M36, M39 and M41 were caught, M31 survived, and M42, M49, M53 and M55 were not run before this landing, so the three units stay out of CI. M31 sets the reset value of the deframer's reference-lost flag to 0, which the flag's own out-of-frame branch overwrites in the first cycle after reset, so it looks equivalent, but both waivers are used and no eqy proof exists yet. The lane's rows wait for a run against the five-stage lane. M45 left the table because its line was rewritten to fix N_LOCK, and no replacement row has been drawn, because `dv/scripts/mutants.sh draw` only draws a new table |
+| The acceptance and the 208 queues miss the area aim of 500,000 cells | Measured parts: the first request stage (`acf_accept_group`) 239,650 cells, the 128 syndrome queues 94,336 and the 80 flip-map banks 840,000, so at least 1.17 million before the ranking stage and the decision cycle. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to 10,500 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The window memory's read-side selection adds about 788,000 cells outside this aim |
+| `make synth` has not finished, so there is no top-level timing | The ranking stage (`acf_accept_rank`) ran in ABC for over an hour without finishing, and so did the whole acceptance wrapper (`syn/acf_accept_unit.sv`, three runs, the longest over 70 minutes), and the top-level run needs more than an hour and over 12 GB. Every unit that finished has positive slack on its own, the lowest 850 ps in the retire scan. Paths between units are not timed |
+| Coverage, formal proofs and `make pnr` are not built | Not started |
+| The update-path, scheduler and window-memory checkers are bound in the decoding-core testbench only | Binding them in the top-level testbench as well would lengthen its build, which is already the longest of the suite |
+| `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
-| `.ci/run` takes about 17 minutes on 8 cores (994 s measured from a clean clone with an empty HOME, with one other job sharing the machine), against the aim of ten | `make elab` of the design with the decoding core takes about 12 minutes and 7 GB, and every transmit mutant now rebuilds the top-level testbench with the decoding core in it |
