@@ -782,6 +782,9 @@ package acf_tb_rx_pkg;
       logic [31:0] align_cfg;
       logic [31:0] ctrl;
       int seen;
+      int last_low;
+      bit block_reset;
+      last_low = -100;
       rx_cfg = reset_value(REG_RX_CFG);
       align_cfg = ALIGN_CFG_RESET;
       ctrl = '0;
@@ -804,7 +807,19 @@ package acf_tb_rx_pkg;
           if (access.addr == REG_CTRL)
             ctrl = merge_write(ctrl, access.data, access.strb, write_mask(REG_CTRL));
         end
-        if (predicting) predictor.step(cycle, line, ctrl[CTRL_RX_SRST], rx_cfg, align_cfg);
+
+        // Treat rst_n as a receive reset that also returns the registers to their reset values.
+        // The low cycles are remembered because rst_n rises on the same edge as this sample.
+        if (vif.rst_n !== 1'b1) last_low = cycle;
+        block_reset = cycle <= last_low + 2 || cycle < env.log.reset_release;
+        if (block_reset) begin
+          rx_cfg = reset_value(REG_RX_CFG);
+          align_cfg = ALIGN_CFG_RESET;
+          ctrl = '0;
+          while (seen < env.log.apb.size() && env.log.apb[seen].cycle <= cycle) seen++;
+        end
+        if (predicting)
+          predictor.step(cycle, line, ctrl[CTRL_RX_SRST] || block_reset, rx_cfg, align_cfg);
       end
     endtask
 

@@ -58,13 +58,15 @@ module tb_top;
 
 `include "tb_top_tx_tests.svh"
 `include "tb_top_rx_tests.svh"
+`include "tb_top_line_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tx_400g";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_top %s: seed %0d", test_name, seed);
     watchdog_cycles = WATCHDOG_CYCLES;
-    receive_test = test_name.len() > 3 && test_name.substr(0, 2) == "rx_";
+    receive_test = test_name.len() > 3 &&
+        (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_");
     top_env = new(vif, seed, test_name);
     env = top_env.tx;
     rx_env = top_env.rx;
@@ -78,7 +80,8 @@ module tb_top;
     end
     top_env.start(receive_test);
 
-    if (receive_test) run_rx_test(test_name);
+    if (test_name.substr(0, 2) == "ln_") run_line_test(test_name);
+    else if (receive_test) run_rx_test(test_name);
     else run_tx_test(test_name);
 
     $display("tb_top %s: %0d passed, %0d failed", test_name, env.report.passed, env.report.failed);
