@@ -51,6 +51,8 @@
   client_beat_t out_words[$];
   int dropped_predictions;
   int last_ctrl_write;
+  int client_valid_in_rx_srst;
+  int client_ready_in_rx_srst;
   bit out_users[$];
 
   // Look a symbol up in the register header
@@ -153,6 +155,10 @@
       line_loop = line_cfg_now[LINE_LOOPBACK];
 
       // Receive soft reset and the cycle after it
+      if (ctrl_now[CTRL_RX_SRST]) begin
+        if (vif.s_client_tvalid === 1'b1) client_valid_in_rx_srst++;
+        if (vif.s_client_tready === 1'b1) client_ready_in_rx_srst++;
+      end
       if (ctrl_now[CTRL_RX_SRST] || ctrl_before[CTRL_RX_SRST]) begin
         if (vif.m_client_tvalid !== 1'b0)
           rule_fail($sformatf("cycle %0d under RX_SRST: m_client_tvalid %b", cycle,
@@ -283,9 +289,9 @@
   endtask
 
   task automatic drop_after_ctrl_write();
-    int before;
-    before = last_ctrl_write;
-    while (last_ctrl_write == before) @(negedge vif.clk);
+    int previous_write;
+    previous_write = last_ctrl_write;
+    while (last_ctrl_write == previous_write) @(negedge vif.clk);
     drop_predictions_after(last_ctrl_write);
     drop_in_flight(last_ctrl_write);
   endtask
@@ -499,7 +505,8 @@
     env.report.check(value[1:0] inside {ALIGN_HUNT, ALIGN_PRESYNC} && !value[status_in_frame],
                      $sformatf("cycle %0d: STATUS 0x%08h right after RX_SRST", read_cycle, value));
     env.report.check(env.log.client_beats.size() > beats_before, $sformatf(
-                     "s_client took no word during RX_SRST"));
+                     "s_client took no word during RX_SRST (tvalid in %0d cycles, tready in %0d)",
+                     client_valid_in_rx_srst, client_ready_in_rx_srst));
     if (held)
       env.report.check(taken_in(release_cycle + 1), $sformatf("held m_gcc byte not taken in cycle %0d, first cycle after RX_SRST",
                                  release_cycle + 1));
@@ -1067,7 +1074,9 @@
       check_prbs_stream();
     join_none
 
-    // Generator, checker and both insertions from frame 1
+    // Checker on while the receiver is out of frame, generator and both insertions from frame 1
+    env.tx_reset(1'b1);
+    env.apb.write(reg_line_cfg, 32'h1 << LINE_PRBS_CHK);
     env.client.enabled = 1'b1;
     env.tx_start(CHAN_1X400);
     line_t0 = env.log.t0_online;
@@ -1093,8 +1102,9 @@
     expected_flips = 0;
     for (int f = 1; f <= stop_frame; f++) expected_flips += frame_flips(f, gap, word, position, length);
     env.report.check(prbs_flips == expected_flips, $sformatf(
-                     "%0d flipped line bits in frames 0..%0d, expected %0d", prbs_flips, stop_frame,
-                     expected_flips));
+                     "%0d flipped line bits in frames 1..%0d, expected %0d, first in cycle %0d, frame 1 from cycle %0d",
+                     prbs_flips, stop_frame, expected_flips,
+                     prbs_flip_cycles.size() != 0 ? prbs_flip_cycles[0] : -1, prbs_start));
     rx_env.check_counter("PRBS_ERR", REG_PRBS_ERR, prbs_checks);
     env.report.note($sformatf("%0d flips on the line, PRBS_ERR total %0d, bench checker %0d",
                               prbs_flips, read_total(REG_PRBS_ERR),
