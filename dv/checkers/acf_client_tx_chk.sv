@@ -31,6 +31,7 @@ module acf_client_tx_chk
 
   // Check only out of reset
   logic checking_q;
+  logic edge_seen_q = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,63 +41,69 @@ module acf_client_tx_chk
     end
   end
 
+  // Skip the first edge of the run. A two-state simulator starts the flops at random
+  // values and, with the synchronized reset already low, clears them only at that edge.
+  always_ff @(posedge clk) begin
+    edge_seen_q <= 1'b1;
+  end
+
   // Handshake
   a_ready_low_in_soft_reset :
-  assert property (@(posedge clk) disable iff (!checking_q) (tx_srst || !run_q) |-> !s_client_tready)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q) (tx_srst || !run_q) |-> !s_client_tready)
   else $error("s_client_tready high while the transmit path is in reset");
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !checking_q |-> !s_client_tready)
+  assert property (@(posedge clk) disable iff (!edge_seen_q) !checking_q |-> !s_client_tready)
   else $error("s_client_tready high during rst_n");
 
   a_ready_low_only_when_full :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
     (s_client_tvalid && !s_client_tready) |->
       (tx_srst || !run_q || (active_q[s_client_tdest] && fifo_count[s_client_tdest] == 2'd2)))
   else $error("s_client_tready low for a channel that can take the word");
 
   // Slot mux
   a_one_pop :
-  assert property (@(posedge clk) disable iff (!checking_q) $onehot0(fifo_pop))
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q) $onehot0(fifo_pop))
   else $error("more than one FIFO popped in a cycle");
 
   a_slot_channel_active :
-  assert property (@(posedge clk) disable iff (!checking_q) head_start |-> active_q[slot_chan])
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q) head_start |-> active_q[slot_chan])
   else $error("slot taken from an inactive channel");
 
   a_slot_count :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
     (head_valid && head_word == LAST_WORD) |-> (!head_start && head_slot == SLOT_COUNT))
   else $error("frame did not take exactly %0d slots", SLOTS_PER_FRAME);
 
   // FIFO occupancy
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_chan
     a_no_overflow :
-    assert property (@(posedge clk) disable iff (!checking_q) fifo_push[ch] |-> fifo_count[ch] != 2'd2)
+    assert property (@(posedge clk) disable iff (!rst_n || !checking_q) fifo_push[ch] |-> fifo_count[ch] != 2'd2)
     else $error("FIFO %0d pushed while full", ch);
 
     a_no_underflow :
-    assert property (@(posedge clk) disable iff (!checking_q) fifo_pop[ch] |-> fifo_count[ch] != 2'd0)
+    assert property (@(posedge clk) disable iff (!rst_n || !checking_q) fifo_pop[ch] |-> fifo_count[ch] != 2'd0)
     else $error("FIFO %0d popped while empty", ch);
 
     a_push_active_only :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
       fifo_push[ch] |-> (active_q[ch] && !fifo_clear[ch]))
     else $error("word pushed into inactive channel %0d", ch);
 
     a_inactive_empty :
-    assert property (@(posedge clk) disable iff (!checking_q) !active_q[ch] |=> fifo_count[ch] == 2'd0)
+    assert property (@(posedge clk) disable iff (!rst_n || !checking_q) !active_q[ch] |=> fifo_count[ch] == 2'd0)
     else $error("inactive channel %0d still holds a word", ch);
   end
 
   // Framer interface, the load pulse leads the last word by four cycles
   a_frame_end :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
     client_ctl_frame_end == (info_valid && info_word == LAST_WORD - 3'd4))
   else $error("client_ctl_frame_end not four cycles ahead of word %0d", LAST_WORD);
 
   a_sof :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
     info_valid |-> (info_sof == (info_word == '0)))
   else $error("sof not on word 0");
 
@@ -107,12 +114,12 @@ module acf_client_tx_chk
   end
 
   a_word_sequence :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
     (info_valid && !tx_srst) |=> (!info_valid || info_word == next_word_q))
   else $error("transmit word index skipped");
 
   a_no_gap :
-  assert property (@(posedge clk) disable iff (!checking_q) (info_valid && !tx_srst) |=> info_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q) (info_valid && !tx_srst) |=> info_valid)
   else $error("transmit stream stopped outside reset");
 
 endmodule

@@ -54,6 +54,7 @@
   int client_valid_in_rx_srst;
   int client_ready_in_rx_srst;
   bit out_users[$];
+  bit bei_watch_done;
 
   // Look a symbol up in the register header
   function automatic int unsigned header(string name);
@@ -365,6 +366,7 @@
     logic [31:0] expected;
     logic [31:0] value;
     expected = expected_irq(mark);
+    bei_watch_done = 1'b1;
     env.apb.write(reg_irq_mask, 32'h0);
     env.apb.read(reg_irq_status, value);
     env.report.check((value & irq_receive_mask) == expected, $sformatf(
@@ -589,6 +591,24 @@
     finish_line_run(mark);
   endtask
 
+  // Report where the received BEI interrupt first rises against the output frames of the model
+  task automatic watch_bei_irq();
+    int start;
+    int finish;
+    while (vif.irq !== 1'b1 && !bei_watch_done) @(posedge vif.clk);
+    if (bei_watch_done) begin
+      env.report.note("BEI interrupt not raised before the interrupt check");
+      return;
+    end
+    start = -1;
+    finish = -1;
+    foreach (rx_env.predictor.frame_starts[i]) start = int'(rx_env.predictor.frame_starts[i]);
+    foreach (rx_env.predictor.frame_ends[i]) finish = int'(rx_env.predictor.frame_ends[i]);
+    env.report.note($sformatf(
+                    "cycle %0d: BEI interrupt raised, last output frame started in cycle %0d, last finished in %0d, model BEI steps %0d",
+                    vif.cycle, start, finish, rx_env.predictor.bei.size()));
+  endtask
+
   // Block reset in mid-traffic with an access waiting on every port
   task automatic test_line_rst_n();
     int locks;
@@ -673,6 +693,10 @@
     env.apb.read(reg_irq_status, value);
     env.report.check((value & irq_receive_mask) == 0, $sformatf(
                      "cycle %0d: IRQ_STATUS 0x%08h after rst_n", last_access(), value));
+    env.apb.write(reg_irq_mask, 32'h1 << irq_bit["BEI"]);
+    fork
+      watch_bei_irq();
+    join_none
 
     // First transfers after the release
     client_first = -1;
@@ -1246,6 +1270,7 @@
     read_header();
     rule_errors = 0;
     rule_reported = 0;
+    bei_watch_done = 1'b0;
     fork
       watch_reset_rules();
     join_none
