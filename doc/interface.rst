@@ -310,8 +310,9 @@ is running and the channel of ``tdest`` is inactive or holds fewer than two
 words, so it depends on ``tdest``. A word leaving the FIFO in the same cycle
 does not make room for an accept in that cycle. When the write that clears
 TX_SRST completes in cycle c, ``s_client_tready`` and ``s_gcc_tready`` can be
-high from cycle c + 2, and frame 0 starts then. After ``rst_n`` they can be
-high from the second cycle after the block leaves reset. A word whose channel is not active is
+high from cycle c + 2, and frame 0 starts then. If ``rst_n`` is first
+sampled high in cycle r, the block leaves reset in cycle r + 2, and
+``s_client_tready`` and ``s_gcc_tready`` can be high from cycle r + 3. A word whose channel is not active is
 accepted, dropped and counted in TX_DROP of that channel. Words cleared by a
 transmit reset are not counted. At each slot the
 transmitter takes the oldest word of the slot's channel, or sends a fill word
@@ -449,6 +450,9 @@ held a nonzero syndrome after its last decode. The uncorrectable count of the
 frame is the number of such codewords. It goes to the counter and to BEI when
 the frame finishes output, and RX_FRAMES counts the frame at the same time. A
 frame cut short by loss of frame or RX_SRST is not counted.
+The BEI field of a received frame is taken when its row pair 0 is output. BEI_ACC adds
+it and IRQ_STATUS bit 8 is set for a nonzero value in that cycle, also for a
+frame that is cut short later.
 With receive FEC bypass the receiver still decodes and counts, and it outputs
 the received data uncorrected.
 

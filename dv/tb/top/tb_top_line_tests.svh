@@ -140,15 +140,15 @@
         continue;
       end
 
-      // Transmit handshakes only from the second cycle out of rst_n
-      if (reset_low_seen && cycle < env.log.reset_release + 2 &&
+      // Transmit handshakes only from the cycle after the block leaves reset
+      if (reset_low_seen && cycle < env.log.reset_release + 1 &&
           (vif.s_client_tready !== 1'b0 || vif.s_gcc_tready !== 1'b0))
         rule_fail($sformatf("cycle %0d, %0d after the block left reset: s_client_tready %b s_gcc_tready %b",
                             cycle, cycle - env.log.reset_release, vif.s_client_tready,
                             vif.s_gcc_tready));
-      if (reset_low_seen && cycle == env.log.reset_release + 2 &&
+      if (reset_low_seen && cycle == env.log.reset_release + 1 &&
           (vif.s_client_tready !== 1'b1 || vif.s_gcc_tready !== 1'b1))
-        rule_fail($sformatf("cycle %0d, second cycle after rst_n: s_client_tready %b s_gcc_tready %b, expected high",
+        rule_fail($sformatf("cycle %0d, first cycle after the block left reset: s_client_tready %b s_gcc_tready %b, expected high",
                             cycle, vif.s_client_tready, vif.s_gcc_tready));
 
       ctrl_now = ctrl_in(cycle);
@@ -707,9 +707,9 @@
     foreach (env.log.gcc_beats[i])
       if (env.log.gcc_beats[i].cycle > reset_start && gcc_first < 0)
         gcc_first = env.log.gcc_beats[i].cycle;
-    env.report.check(client_first == released + 2 && gcc_first == released + 2, $sformatf(
+    env.report.check(client_first == released + 1 && gcc_first == released + 1, $sformatf(
                      "first s_client word in cycle %0d and s_gcc byte in %0d, expected %0d",
-                     client_first, gcc_first, released + 2));
+                     client_first, gcc_first, released + 1));
     env.client.valid_percent = rx_env.scenario.valid_percent;
     env.gcc.valid_percent = rx_env.scenario.gcc_valid_percent;
     wait_frame_zero();
