@@ -129,7 +129,6 @@ without grouping (214 s against 158 s), once per run.
 | M56 | window_mem | control | killed | `window_mem_bypass` |
 | M57 | window_mem | control | killed | `window_mem_dense`, `window_mem_queues`, `window_mem_flush` |
 | M58 | client_tx | data | killed | `tx_inactive`, `tx_100g`, `tx_chan_change` |
-| M59 | window_mem | data | killed | `window_mem_dense`, `window_mem_queues`, `window_mem_flush` |
 | M60 | window_mem | data | killed | `window_mem_flush` |
 
 M31 sets the reset value of the deframer's reference-lost flag to 0. It is
@@ -163,6 +162,7 @@ of equivalence.
 | M46 | The five-stage lane computes `linear_num` from `s1_fifth`, so the statement with `gf_mul(s1_square, denominator)` is gone |
 | M47 | The five-stage lane computes the locators from `root_scale_q2` and `syn_q[2]`, so the statement with stage 4 names is gone |
 | M50 | The five-stage lane selects on `kind_q2`, so the statement with `kind_q4` is gone |
+| M59 | The flip-map bank was rebuilt with its newest entry apart from a ring of three, so the ring tail statement it changed is gone |
 
 M48 keeps its statement, which the five-stage lane moved unchanged from
 line 218 to line 179 of `acf_dec_lane.sv`, so its line number follows the
