@@ -23,7 +23,8 @@ module acf_line_stage
 );
 
   localparam int unsigned ERR_HITS = 14;
-  localparam int unsigned ERR_POS_W = 17;
+  // Hold the offset plus thirteen gaps of the largest ERR_GAP without wrapping
+  localparam int unsigned ERR_POS_W = 20;
   localparam int unsigned POP_CHUNK = 64;
   localparam int unsigned POP_CHUNKS = LINE_W / POP_CHUNK;
   localparam int unsigned POP_CHUNK_CNT_W = $clog2(POP_CHUNK + 1);
@@ -258,7 +259,7 @@ module acf_line_stage
       tx_line_data <= '0;
     end else if (cfg_loopback) begin
       tx_line_data <= rx_data_q1;
-    end else if (tx_valid_q1) begin
+    end else if (tx_valid_q1 && !tx_srst) begin
       tx_line_data <= tx_data_q1 ^ err_mask;
     end else begin
       tx_line_data <= '0;
