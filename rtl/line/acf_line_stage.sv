@@ -23,8 +23,7 @@ module acf_line_stage
 );
 
   localparam int unsigned ERR_HITS = 14;
-  // Hold the offset plus thirteen gaps of the largest ERR_GAP without wrapping
-  localparam int unsigned ERR_POS_W = 20;
+  localparam int unsigned ERR_POS_W = 20;  // offset plus 13 gaps of 65,535, no wrap
   localparam int unsigned POP_CHUNK = 64;
   localparam int unsigned POP_CHUNKS = LINE_W / POP_CHUNK;
   localparam int unsigned POP_CHUNK_CNT_W = $clog2(POP_CHUNK + 1);
