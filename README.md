@@ -133,7 +133,7 @@ queue and cycle.
 
 | Issue | Reason |
 |---|---|
-| `rx_random_resets` fails and is flagged known | Under random resets in mid-traffic with the line looped back, BEI_ACC reads differ from the model by up to one frame's BEI (for example 1,257 read against 629 expected) after a reset. Client words, RX_FRAMES and the other counters match. Which side is wrong against the specification is not decided |
+| Seven top-level tests fail and are flagged known: `rx_random_resets`, `ln_rx_srst`, `ln_rst_n`, `ln_rst_n_random_state`, `ln_err_1e-4`, `ln_err_1e-3` and `ln_prbs_burst` | BEI_ACC and IRQ_STATUS bit 8 are counted by the RTL when row pair 0 of a frame is output, also for a frame cut short later, which is what the interface specification now states, but the receive model still counts them when the frame finishes output (`rx_random_resets`, `ln_rst_n`, `ln_rst_n_random_state`, and the BEI part of `ln_rx_srst`). In `ln_rx_srst`, `s_client_tready` stays low through RX_SRST while the transmit path runs (seed 61, cycles 3663 to 3761), which looks like an RTL fault that is not yet found. In `ln_err_1e-3` and `ln_err_1e-4` the error groups start about one frame later than the specification's origin, so the ones and zeros split and PRE_FEC differ by one flip. In `ln_prbs_burst` `tx_line_data` leaves the PRBS31 reference at word 160 of the frame after three setting writes, and no flip appears before it. The line stage alone meets the specification in a unit check, so the settings path through the control unit is suspected |
 | Design review cases SR-3, SR-4 and AR-6 have no RTL test | `doc/design_review.rst` marks each one |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. No model run has shown such a deferral |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts). The column half of each set gets one useful decode at W = 2 |
@@ -143,3 +143,4 @@ queue and cycle.
 | The update-path, scheduler and window-memory checkers are bound in the decoding-core testbench only | Binding them in the top-level testbench as well would lengthen its build, which is already the longest of the suite |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
+| `.ci/run` takes about 40 minutes on 8 cores (2,412 s measured from a clean clone with an empty HOME while other jobs shared the machine), against the aim of half an hour | The single top-level testbench takes about 10 minutes to build, `make test` runs about 130 tests, and `make mutants` verilates a testbench for every row. On a machine with 2 cores the run may come close to the two-hour limit |
