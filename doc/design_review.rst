@@ -57,7 +57,7 @@ that would fail on the old plan. A test that does not exist yet is marked
      - A receive soft reset dropped m_gcc_tvalid in the middle of a transfer.
      - AXI4-Stream violation
      - A byte already offered on m_gcc stays valid until taken. Only rst_n clears it.
-     - ``deframer_gcc_srst`` at the deframer, with the handshake checker bound
+     - ``deframer_gcc_srst`` at the deframer, with the handshake checker bound. At the top level, ``ln_tx_srst`` watches every port in every cycle through TX_SRST and its release. The RX_SRST and ``rst_n`` forms (``ln_rx_srst``, ``ln_rst_n``) fail for other reasons and are listed in the README
    * - SR-1
      - A receiver that misses the three announcement frames, or locks while the far end already runs 2x200G, stays at 1x400G for good and sends every word to channel 0.
      - Data leaks between channels
