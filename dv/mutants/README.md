@@ -130,6 +130,7 @@ without grouping (214 s against 158 s), once per run.
 | M57 | window_mem | control | killed | `window_mem_dense`, `window_mem_queues`, `window_mem_flush` |
 | M58 | client_tx | data | killed | `tx_inactive`, `tx_100g`, `tx_chan_change` |
 | M60 | window_mem | data | killed | `window_mem_flush` |
+| M61 | frame_aligner | data | killed | `frame_aligner_threshold` |
 
 M31 sets the reset value of the deframer's reference-lost flag to 0. It is
 only visible when `align_deframer_in_frame` is already high in the first
