@@ -143,4 +143,4 @@ queue and cycle.
 | The update-path, scheduler and window-memory checkers are bound in the decoding-core testbench only | Binding them in the top-level testbench as well would lengthen its build, which is already the longest of the suite |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
-| `.ci/run` takes about 40 minutes on 8 cores (2,412 s measured from a clean clone with an empty HOME while other jobs shared the machine), against the aim of half an hour | The single top-level testbench takes about 10 minutes to build, `make test` runs about 130 tests, and `make mutants` verilates a testbench for every row. On a machine with 2 cores the run may come close to the two-hour limit |
+| `.ci/run` takes about 45 minutes on 8 cores (2,692 s measured from a clean clone with an empty HOME, 125 tests passed, 7 known failures, 28 mutants killed and 2 waived), against the aim of half an hour | The single top-level testbench takes about 10 minutes to build, `make test` runs about 130 tests, and `make mutants` verilates a testbench for every row. On a machine with 2 cores the run may come close to the two-hour limit |
