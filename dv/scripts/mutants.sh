@@ -151,7 +151,7 @@ open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
 
   # Count a failing test as a catch only when it did not run into the wall-clock time-out
   local name catchers=() timeouts=()
-  for name in $(sed -n 's/^run_tests: \(.*\) FAILED, log .*/\1/p' "$copy/run.log"); do
+  for name in $(sed -n 's/^run_tests: \([^ ]*\) FAILED in .*/\1/p' "$copy/run.log"); do
     if grep -q 'wall-clock time-out' "$copy/build/logs/$name.log"; then
       timeouts+=("$name")
     else

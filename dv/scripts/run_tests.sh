@@ -42,35 +42,47 @@ if [[ ${#entries[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Build the testbenches side by side, two compile jobs each
+# Build the testbenches, two compile jobs each
 build_one() {
-  local bench=$1
+  local bench=$1 compile_jobs=$2
   # Remove the old binary first, so a failed build never runs stale code
   rm -f "$build_dir/tb_$bench/Vtb_$bench"
-  if verilator "${verilator_flags[@]}" -j 2 --top-module "tb_$bench" \
+  if verilator "${verilator_flags[@]}" -j "$compile_jobs" --top-module "tb_$bench" \
       -Mdir "$build_dir/tb_$bench" -o "Vtb_$bench" -f "dv/tb/$bench/files.f" \
       > "$build_dir/logs/build_$bench.log" 2>&1; then
-    echo "run_tests: built tb_$bench"
+    echo "run_tests: built tb_$bench in $(grep -o 'Walltime [0-9.]* s' "$build_dir/logs/build_$bench.log" | head -1)"
   else
     echo "run_tests: build of tb_$bench failed, see $build_dir/logs/build_$bench.log"
     tail -n 20 "$build_dir/logs/build_$bench.log"
   fi
 }
 
+# Start the top-level testbench first with most of the compile jobs, because
+# its build is the longest, and build the unit testbenches beside it
 mapfile -t benches < <(printf '%s\n' "${entries[@]}" | awk '{print $2}' | sort -u)
-build_jobs=$(( (jobs + 1) / 2 ))
-echo "run_tests: building ${#benches[@]} testbenches, $build_jobs at a time"
-build_failed=0
+echo "run_tests: building ${#benches[@]} testbenches"
+unit_slots=1
+for bench in "${benches[@]}"; do
+  if [[ "$bench" == top ]]; then
+    top_jobs=$(( jobs > 4 ? jobs - 2 : 2 ))
+    build_one top "$top_jobs" &
+    unit_slots=0
+  fi
+done
+unit_slots=$(( unit_slots + (jobs - ${top_jobs:-0}) / 2 ))
+[[ $unit_slots -lt 1 ]] && unit_slots=1
 running=0
 for bench in "${benches[@]}"; do
-  build_one "$bench" &
+  [[ "$bench" == top ]] && continue
+  build_one "$bench" 2 &
   running=$((running + 1))
-  if [[ $running -ge $build_jobs ]]; then
+  if [[ $running -ge $unit_slots ]]; then
     wait -n
     running=$((running - 1))
   fi
 done
 wait
+build_failed=0
 for bench in "${benches[@]}"; do
   if [[ ! -x "$build_dir/tb_$bench/Vtb_$bench" ]]; then
     build_failed=1
@@ -83,7 +95,7 @@ run_one() {
   shift 3
   local log="$build_dir/logs/$name.log"
   local binary="$build_dir/tb_$bench/Vtb_$bench"
-  local verdict=FAIL
+  local verdict=FAIL started=$SECONDS
   if [[ -x "$binary" ]]; then
     timeout 900 "$binary" +verilator+rand+reset+2 "$@" > "$log" 2>&1
     local rc=$?
@@ -96,7 +108,7 @@ run_one() {
   else
     echo "no binary for tb_$bench" > "$log"
   fi
-  echo "$verdict $known $name"
+  echo "$verdict $known $name $((SECONDS - started))"
 
   # Stop the list at the first unexpected failure when asked, since one catch decides a mutant
   if [[ -n "${STOP_AT_FAIL:-}" && "$verdict" == FAIL && "$known" != known ]]; then
@@ -108,31 +120,35 @@ export build_dir
 
 run_parallel=$jobs
 [[ -n "${STOP_AT_FAIL:-}" ]] && run_parallel=1
-results=$(printf '%s\n' "${entries[@]}" | xargs -P "$run_parallel" -L 1 bash -c 'run_one "$@"' _ 2> /dev/null)
-
-passed=0
-failed=0
-known_failed=0
-known_passed=0
-while read -r verdict known name; do
-  [[ -z "$verdict" ]] && continue
-  if [[ "$known" == "known" ]]; then
-    if [[ "$verdict" == PASS ]]; then
-      known_passed=$((known_passed + 1))
-      echo "run_tests: $name passed but is listed as a known issue"
+results_file="$build_dir/logs/results.txt"
+: > "$results_file"
+printf '%s\n' "${entries[@]}" | xargs -P "$run_parallel" -L 1 bash -c 'run_one "$@"' _ 2> /dev/null |
+  while read -r verdict known name seconds; do
+    [[ -z "$verdict" ]] && continue
+    echo "$verdict $known $name $seconds" >> "$results_file"
+    if [[ "$known" == "known" ]]; then
+      if [[ "$verdict" == PASS ]]; then
+        echo "run_tests: $name passed in $seconds s but is listed as a known issue"
+      else
+        echo "run_tests: $name failed in $seconds s, listed as a known issue"
+      fi
+    elif [[ "$verdict" == PASS ]]; then
+      echo "run_tests: $name passed in $seconds s"
     else
-      known_failed=$((known_failed + 1))
-      echo "run_tests: $name failed, listed as a known issue"
+      echo "run_tests: $name FAILED in $seconds s, log $build_dir/logs/$name.log"
+      tail -5 "$build_dir/logs/$name.log"
     fi
-  elif [[ "$verdict" == PASS ]]; then
-    passed=$((passed + 1))
-    echo "run_tests: $name passed"
-  else
-    failed=$((failed + 1))
-    echo "run_tests: $name FAILED, log $build_dir/logs/$name.log"
-    tail -5 "$build_dir/logs/$name.log"
-  fi
-done <<< "$results"
+  done
+
+# Count the verdicts, and fail a list that left any test without one
+passed=$(grep -c '^PASS - ' "$results_file")
+failed=$(grep -c '^FAIL - ' "$results_file")
+known_passed=$(grep -c '^PASS known ' "$results_file")
+known_failed=$(grep -c '^FAIL known ' "$results_file")
+if [[ -z "${STOP_AT_FAIL:-}" && $(wc -l < "$results_file") -ne ${#entries[@]} ]]; then
+  echo "run_tests: $(wc -l < "$results_file") verdicts for ${#entries[@]} tests"
+  failed=$((failed + 1))
+fi
 
 echo "run_tests: $known_failed known-issue tests failed, $known_passed passed"
 [[ $build_failed -ne 0 ]] && failed=$((failed + 1))
