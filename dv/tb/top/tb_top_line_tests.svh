@@ -1,7 +1,5 @@
 // Line, defect and reset tests of the top-level testbench
 
-  import "DPI-C" function int acf_regs_lookup(input string name, output int unsigned value);
-
   localparam int RESET_TEST_W = 3;
   localparam int PRE_FEC_EARLY_FRAME = 32;
   localparam int PRE_FEC_READ_FRAME = 66;

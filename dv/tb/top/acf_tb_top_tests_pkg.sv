@@ -1,0 +1,85 @@
+// Top-level tests
+
+package acf_tb_top_tests_pkg;
+
+  timeunit 1ns; timeprecision 10ps;
+
+  import acf_pkg::*;
+  import acf_model_pkg::*;
+  import acf_rx_model_pkg::*;
+  import acf_tb_pkg::*;
+  import acf_tb_rx_pkg::*;
+  import acf_tb_top_pkg::*;
+
+  import "DPI-C" function int acf_regs_lookup(input string name, output int unsigned value);
+
+  // Keep the tests in a class, because Verilator inlines module tasks into one
+  // coroutine of the initial block, which the C++ compiler takes over 20 minutes on
+  class acf_tb_top_tests;
+    localparam int WATCHDOG_CYCLES = 40000;
+
+    virtual acf_tb_if vif;
+    acf_tb_top_env top_env;
+    acf_tb_env env;
+    acf_tb_rx_env rx_env;
+    string test_name;
+    int seed;
+    int watchdog_cycles;
+    bit receive_test;
+
+`include "tb_top_tx_tests.svh"
+`include "tb_top_rx_tests.svh"
+`include "tb_top_e2e_tests.svh"
+`include "tb_top_line_tests.svh"
+
+    function new(virtual acf_tb_if vif);
+      this.vif = vif;
+      watchdog_cycles = WATCHDOG_CYCLES;
+    endfunction
+
+    // Run the test named on the command line
+    task automatic run();
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "tx_400g";
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      $display("tb_top %s: seed %0d", test_name, seed);
+      receive_test = test_name.len() > 3 &&
+          (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_");
+      top_env = new(vif, seed, test_name);
+      env = top_env.tx;
+      rx_env = top_env.rx;
+
+      // Loop the line back through the channel for the receive tests only
+      if (receive_test) begin
+        init_rx_tests();
+        fork
+          watch_line();
+        join_none
+      end
+      top_env.start(receive_test);
+
+      if (test_name.substr(0, 2) == "ln_") begin
+        run_line_test(test_name);
+      end else if (receive_test) begin
+        bit found;
+        run_e2e_test(test_name, found);
+        if (!found) run_rx_test(test_name);
+      end else begin
+        run_tx_test(test_name);
+      end
+
+      $display("tb_top %s: %0d passed, %0d failed", test_name, env.report.passed,
+               env.report.failed);
+      if (env.report.failed != 0 || env.report.passed == 0) $fatal(1, "tb_top %s: failed", test_name);
+      $finish;
+    endtask
+
+    // Stop a hung test
+    task automatic watchdog();
+      while (top_env == null || vif.cycle < watchdog_cycles) @(posedge vif.clk);
+      $display("tb_top %s: %0d passed, %0d failed", test_name, env.report.passed,
+               env.report.failed + 1);
+      $fatal(1, "tb_top %s: watchdog expired after %0d cycles", test_name, watchdog_cycles);
+    endtask
+  endclass
+
+endpackage
