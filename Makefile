@@ -27,7 +27,7 @@ RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test elab vectors mutants unit-synth synth clean
+.PHONY: all lint test elab formal vectors mutants unit-synth synth clean
 
 all: lint elab test
 
@@ -47,6 +47,10 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	yosys -q -l $(BUILD_DIR)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net in $(TOP)"
+
+# Prove the queue properties with SymbiYosys
+formal:
+	BUILD_DIR=$(BUILD_DIR)/formal dv/scripts/run_formal.sh
 
 # Regenerate the galois vectors
 vectors:

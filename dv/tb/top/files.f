@@ -6,6 +6,8 @@ dv/checkers/acf_ctl_chk.sv
 dv/checkers/acf_frame_aligner_chk.sv
 dv/checkers/acf_rx_deframer_chk.sv
 dv/checkers/acf_tx_framer_chk.sv
+dv/checkers/acf_chan_fifo_chk.sv
+dv/tb/top/acf_chan_fifo_bind.sv
 dv/model/acf_model_pkg.sv
 dv/model/acf_rx_model_pkg.sv
 dv/tb/top/acf_tb_if.sv
