@@ -6,6 +6,7 @@
   localparam int PRE_FEC_EARLY_FRAME = 32;
   localparam int PRE_FEC_READ_FRAME = 66;
   localparam int PRE_FEC_LAST_FRAME = 72;
+  localparam int TX_SETTING_LEAD = 12;
   localparam string IRQ_NAMES[11] = '{
       "UNCORR", "DEFER", "UNDERRUN", "TX_DROP", "GCC_DROP", "LOF", "LOMF", "BDI", "BEI",
       "MODE_MISMATCH", "PRBS_ERR"
@@ -47,6 +48,7 @@
   bit gcc_pending;
   logic [7:0] gcc_pending_data;
   int line_t0;
+  int line_origin;
   count_step_t prbs_checks[$];
   client_beat_t out_words[$];
   int dropped_predictions;
@@ -297,6 +299,11 @@
     drop_in_flight(last_ctrl_write);
   endtask
 
+  // First transmit frame that a setting write completed in a cycle reaches
+  function automatic int first_frame_of(int cycle);
+    return (cycle - line_t0 + TX_SETTING_LEAD) / FRAME_WORDS + 1;
+  endfunction
+
   // Lock the receiver with error insertion set up while the transmitter is in reset
   task automatic start_line_run(acf_tb_scenario step, int w, logic [31:0] line_cfg,
                                 logic [31:0] gap);
@@ -317,10 +324,12 @@
     env.tx_start(2'(step.chan));
     line_t0 = env.log.t0_online;
 
-    // Line settings from frame 1, so that frame 0 is found on tx_line_data
+    // Set the line after frame 0, so that frame 0 is found on tx_line_data
     env.wait_phase(150);
     env.apb.write(reg_err_gap, gap);
     env.apb.write(reg_line_cfg, line_cfg);
+    line_origin = first_frame_of(last_access());
+    env.report.note($sformatf("line settings from transmit frame %0d", line_origin));
     rx_env.read_counters();
     rx_env.scoreboard.latency_w = w;
   endtask
@@ -733,8 +742,8 @@
     ones = 0;
     zeros = 0;
     unseen = 0;
-    if (frame < 1) return;
-    base = longint'(frame - 1) * BITS_PER_FRAME;
+    if (frame < line_origin) return;
+    base = longint'(frame - line_origin) * BITS_PER_FRAME;
     start = line_t0 + FRAME_WORDS * frame;
     for (n = base + (gap - 1 - base % gap); n < base + BITS_PER_FRAME; n += gap) begin
       int position;
@@ -872,7 +881,7 @@
       env.abort("scenario constraints failed");
     rx_env.scoreboard.check_latency = 1'b1;
     if (gap != 0) begin
-      env.report.note($sformatf("error insertion with ERR_GAP %0d from frame 0", gap));
+      env.report.note($sformatf("error insertion with ERR_GAP %0d", gap));
       start_line_run(rx_env.scenario, window, 32'h1 << LINE_ERR_RATIO, 32'(gap));
     end else begin
       env.report.note($sformatf("random line errors at %.0e in the channel", ratio));
@@ -902,7 +911,7 @@
     env.wait_phase(150);
     env.apb.write(reg_line_cfg, 32'h0);
     set_error_ratio(0.0);
-    stop_frame = (last_access() - line_t0) / FRAME_WORDS;
+    stop_frame = first_frame_of(last_access()) - 1;
     env.report.note($sformatf("errors stop after transmit frame %0d", stop_frame));
     wait_output_frames(window + 4, (window + 8) * FRAME_WORDS);
 
@@ -1051,13 +1060,13 @@
     end
   endtask
 
-  // Flips of one frame from a burst and from a gap counted since frame 0
+  // Flips of one frame from a burst and from a gap counted since the origin frame
   function automatic int frame_flips(int frame, int gap, int word, int position, int length);
     int count;
     longint base;
     count = 0;
-    if (frame < 1) return 0;
-    base = longint'(frame - 1) * BITS_PER_FRAME;
+    if (frame < line_origin) return 0;
+    base = longint'(frame - line_origin) * BITS_PER_FRAME;
     for (int bit_index = 0; bit_index < BITS_PER_FRAME; bit_index++) begin
       bit by_gap;
       bit by_burst;
@@ -1078,6 +1087,8 @@
     int frames;
     int stop_frame;
     int expected_flips;
+    int lead;
+    int due;
     logic [31:0] burst;
     logic [31:0] cfg;
     watchdog_cycles = 30 * FRAME_WORDS;
@@ -1098,7 +1109,7 @@
       check_prbs_stream();
     join_none
 
-    // Checker on while the receiver is out of frame, generator and both insertions from frame 1
+    // Checker on while the receiver is out of frame, then the generator and both insertions
     env.tx_reset(1'b1);
     env.apb.write(reg_line_cfg, 32'h1 << LINE_PRBS_CHK);
     env.client.enabled = 1'b1;
@@ -1107,9 +1118,19 @@
     env.wait_phase(150);
     env.apb.write(reg_err_gap, 32'(gap));
     env.apb.write(REG_ERR_BURST, burst);
+
+    // Time LINE_CFG to the last cycle that reaches the next frame, or the first that misses it
+    lead = TX_SETTING_LEAD + 1 - line_random.below(2);
+    due = line_t0 + FRAME_WORDS * ((vif.cycle - line_t0) / FRAME_WORDS + 1) - lead;
+    wait_until_cycle(due - 2);
     env.apb.write(reg_line_cfg, cfg);
+    env.report.check(last_access() == due, $sformatf("LINE_CFG write completed in cycle %0d, due in %0d",
+                                                     last_access(), due));
+    line_origin = first_frame_of(last_access());
     prbs_reference = new();
-    prbs_start = line_t0 + FRAME_WORDS;
+    prbs_start = line_t0 + FRAME_WORDS * line_origin;
+    env.report.note($sformatf("LINE_CFG written %0d cycles before word 0, settings from transmit frame %0d",
+                              lead, line_origin));
     env.wait_frames(1, 150);
     rx_env.read_counter(REG_PRBS_ERR);
     for (int f = 0; f < frames; f++) begin
@@ -1120,15 +1141,17 @@
     // Errors off from the next frame, then count the flips of the frames before
     env.wait_phase(150);
     env.apb.write(reg_line_cfg, (32'h1 << LINE_PRBS_GEN) | (32'h1 << LINE_PRBS_CHK));
-    stop_frame = (last_access() - line_t0) / FRAME_WORDS;
+    stop_frame = first_frame_of(last_access()) - 1;
     env.wait_frames(2, 150);
     rx_env.read_counter(REG_PRBS_ERR);
     expected_flips = 0;
-    for (int f = 1; f <= stop_frame; f++) expected_flips += frame_flips(f, gap, word, position, length);
+    for (int f = line_origin; f <= stop_frame; f++)
+      expected_flips += frame_flips(f, gap, word, position, length);
     env.report.check(prbs_flips == expected_flips, $sformatf(
-                     "%0d flipped line bits in frames 1..%0d, expected %0d, first in cycle %0d, frame 1 from cycle %0d",
-                     prbs_flips, stop_frame, expected_flips,
-                     prbs_flip_cycles.size() != 0 ? prbs_flip_cycles[0] : -1, prbs_start));
+                     "%0d flipped line bits in frames %0d..%0d, expected %0d, first in cycle %0d, frame %0d from cycle %0d",
+                     prbs_flips, line_origin, stop_frame, expected_flips,
+                     prbs_flip_cycles.size() != 0 ? prbs_flip_cycles[0] : -1, line_origin,
+                     prbs_start));
     rx_env.check_counter("PRBS_ERR", REG_PRBS_ERR, prbs_checks);
     env.report.note($sformatf("%0d flips on the line, PRBS_ERR total %0d, bench checker %0d",
                               prbs_flips, read_total(REG_PRBS_ERR),
