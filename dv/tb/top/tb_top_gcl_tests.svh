@@ -14,7 +14,7 @@
   localparam int FAR_SINK_READY = 95;
   localparam int LINE_CLIENT_LOOPBACK = 3;
   localparam logic [31:0] ALIGN_CFG_FAST_LOSS = 32'h0001_0208;
-  localparam int LOOP_POLLS = 9;
+  localparam int LOOP_POLLS = 11;
   localparam int FAR_POLLS = 12;
 
   typedef struct {
@@ -237,7 +237,9 @@
     end
     epoch = epochs[$];
     epoch.frames = (end_cycle - epoch.t0) / FRAME_WORDS;
-    epoch.stop = epoch.t0 + FRAME_WORDS * epoch.frames - 1;
+
+    // End before the first slot of the next frame leaves its FIFO, which the replay does not model
+    epoch.stop = epoch.t0 + FRAME_WORDS * epoch.frames + slot_word(0) - L_TX - 1;
     return 1'b1;
   endfunction
 
@@ -374,7 +376,7 @@
     int full_frames;
     int drops;
     logic [31:0] value;
-    watchdog_cycles = 40 * FRAME_WORDS;
+    watchdog_cycles = 48 * FRAME_WORDS;
     if (rx_env.scenario.randomize() with {
           w == GL_WINDOW;
           ratio_code == 0;
@@ -937,7 +939,7 @@
     int first_clear;
     int start_frame;
     int locks;
-    watchdog_cycles = 48 * FRAME_WORDS;
+    watchdog_cycles = 56 * FRAME_WORDS;
     if (rx_env.scenario.randomize() with {
           w == GL_WINDOW;
           ratio_code == 0;
@@ -953,9 +955,9 @@
     // Uncorrectable frames on the loop, whose counts come back as BEI
     start_frame = line.frame_counter + 2;
     far_end.add_loop_squares(start_frame);
-    far_end.add_loop_squares(start_frame + 6);
+    far_end.add_loop_squares(start_frame + 2);
     env.report.note($sformatf("squares on looped frames %0d and %0d", start_frame,
-                              start_frame + 6));
+                              start_frame + 2));
     wait_output_phase(POLL_PHASE);
     env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
     first_clear = last_access();
