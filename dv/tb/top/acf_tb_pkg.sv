@@ -1257,7 +1257,8 @@ package acf_tb_pkg;
       end
     endtask
 
-    // Hold the transmitter in reset, configure it and start at frame 0
+    // Hold the transmitter in reset, configure it and start. The task returns
+    // at word 0 of frame 1, because frame 0 is only known once it has begun.
     task tx_start(logic [1:0] chan, bit bypass = 1'b0);
       tx_reset(1'b1);
       apb.write(REG_TX_CFG, {29'h0, bypass, chan});
