@@ -12,5 +12,6 @@ dv/tb/top/acf_tb_if.sv
 dv/tb/top/acf_tb_pkg.sv
 dv/tb/top/acf_tb_rx_pkg.sv
 dv/tb/top/acf_tb_top_pkg.sv
+dv/tb/top/acf_tb_mon_pkg.sv
 dv/tb/top/tb_top.sv
 dv/tb/ctl/acf_regs_dpi.c

@@ -10,6 +10,7 @@ module tb_top;
   import acf_tb_pkg::*;
   import acf_tb_rx_pkg::*;
   import acf_tb_top_pkg::*;
+  import acf_tb_mon_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 40000;
 
@@ -60,17 +61,20 @@ module tb_top;
 `include "tb_top_rx_tests.svh"
 `include "tb_top_e2e_tests.svh"
 `include "tb_top_line_tests.svh"
+`include "tb_top_mon_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tx_400g";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_top %s: seed %0d", test_name, seed);
     watchdog_cycles = WATCHDOG_CYCLES;
-    receive_test = test_name.len() > 3 &&
-        (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_");
+    receive_test = test_name.len() > 6 &&
+        (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_" ||
+         test_name.substr(0, 5) == "mn_rx_");
     top_env = new(vif, seed, test_name);
     env = top_env.tx;
     rx_env = top_env.rx;
+    mon_check_header();
 
     // Loop the line back through the channel for the receive tests only
     if (receive_test) begin
@@ -81,7 +85,9 @@ module tb_top;
     end
     top_env.start(receive_test);
 
-    if (test_name.substr(0, 2) == "ln_") begin
+    if (test_name.substr(0, 2) == "mn_") begin
+      run_mon_test(test_name);
+    end else if (test_name.substr(0, 2) == "ln_") begin
       run_line_test(test_name);
     end else if (receive_test) begin
       bit found;
