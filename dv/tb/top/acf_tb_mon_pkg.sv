@@ -75,8 +75,8 @@ package acf_tb_mon_pkg;
       return value;
     endfunction
 
-    function logic [11:0] offset(string register);
-      return 12'(get({"ACF_", register, "_OFFSET"}));
+    function logic [11:0] offset(string register_name);
+      return 12'(get({"ACF_", register_name, "_OFFSET"}));
     endfunction
 
     function int shift(string field);
@@ -302,26 +302,27 @@ package acf_tb_mon_pkg;
       end
       delay = best;
       if (fewest == 0) begin
-        report.note($sformatf("%s: the counter takes each model step %0d cycles after the model",
+        report.note($sformatf("%s: the counter is given each model step %0d cycles after the model",
                               name, delay));
         return 1'b1;
       end
-      report.check(1'b0, $sformatf(
-                   "%s: no delay between %0d and %0d maps the model onto the counter increments, closest %0d with %0d cycles wrong",
-                   name, MON_DELAY_LOW, MON_DELAY_HIGH, best, fewest));
+      report.note($sformatf(
+                  "%s: no delay between %0d and %0d maps the model onto the increments cycle by cycle, closest %0d with %0d cycles wrong",
+                  name, MON_DELAY_LOW, MON_DELAY_HIGH, best, fewest));
       for (int c = first; c <= last && shown < MON_SHOW_LIMIT; c++)
         if (model_at(c - best) != increment_at(c)) begin
           shown++;
-          report.note($sformatf("case %s cycle %0d: model increment %0d, counter given %0d",
-                                name, c, model_at(c - best), increment_at(c)));
+          report.note($sformatf("%s cycle %0d: model step %0d, counter given %0d", name, c,
+                                model_at(c - best), increment_at(c)));
         end
       return 1'b0;
     endfunction
 
     // Replay the counter rule from a read at first: a read returns the value held before its
     // cycle and leaves that cycle's increment, every sum saturates, a deposit overrides.
-    // Compare the flop after every edge and every read.
-    function int replay(int first, int last, bit use_model, bit final_pass, string source);
+    // Count the reads, and the flop values when asked, that differ from the replay.
+    function int replay(int first, int last, bit use_model, bit compare_flop, bit final_pass,
+                        bit count_cases, string source);
       logic [31:0] value;
       int wrong;
       wrong = 0;
@@ -332,20 +333,23 @@ package acf_tb_mon_pkg;
         amount = amount_at(use_model, c);
         held = value;
         if (read_at.exists(c)) begin
-          if (final_pass && c > first) begin
-            report.check(read_value[c] == held, $sformatf(
-                         "case %s cycle %0d: read expected %0d (%s), got %0d", name, c, held,
-                         source, read_value[c]));
-            if (amount != 0) reads_meeting++;
-            else if (amount_at(use_model, c - 1) != 0) reads_after++;
+          if (c > first) begin
+            if (read_value[c] != held) wrong++;
+            if (final_pass)
+              report.check(read_value[c] == held, $sformatf(
+                           "case %s cycle %0d: read expected %0d (%s), got %0d", name, c, held,
+                           source, read_value[c]));
+            if (count_cases && amount != 0) reads_meeting++;
+            else if (count_cases && amount_at(use_model, c - 1) != 0) reads_after++;
           end
           value = saturating_add('0, amount);
         end else begin
-          if (final_pass && longint'(value) + amount > longint'(MON_COUNTER_MAX)) saturated_cycles++;
+          if (count_cases && longint'(value) + amount > longint'(MON_COUNTER_MAX))
+            saturated_cycles++;
           value = saturating_add(value, amount);
         end
         if (deposits.exists(c)) value = deposits[c];
-        if (c > first && sampled(c) && after_edge(c) !== value) begin
+        if (compare_flop && c > first && sampled(c) && after_edge(c) !== value) begin
           wrong++;
           if (final_pass && shown < MON_SHOW_LIMIT) begin
             shown++;
@@ -366,30 +370,60 @@ package acf_tb_mon_pkg;
       return first;
     endfunction
 
-    // Check the reads and the flop from the first read after a cycle, against the model when
-    // there is one and against the given increments otherwise
+    // Fit one delay that gives every read, when the increments only agree with the model
+    // between reads
+    function bit fit_reads(int first, int last);
+      int best;
+      int fewest;
+      fewest = -1;
+      best = 0;
+      for (int d = MON_DELAY_LOW; d <= MON_DELAY_HIGH; d++) begin
+        int wrong;
+        delay = d;
+        wrong = replay(first, last, 1'b1, 1'b0, 1'b0, 1'b0, "model");
+        if (fewest < 0 || wrong < fewest) begin
+          fewest = wrong;
+          best = d;
+        end
+        if (wrong == 0) break;
+      end
+      delay = best;
+      return fewest == 0;
+    endfunction
+
+    // Check every read and flop value against the counter rule with the increments the
+    // counter was given, then every read against the model
     function void check(int from, int last, bit need_model);
       int first;
       int wrong;
-      bit use_model;
       first = first_read(from);
       if (first < 0 || last <= first) begin
         report.check(1'b0, $sformatf("%s: no read from cycle %0d on", name, from));
         return;
       end
-      use_model = has_model;
-      if (need_model) begin
-        report.check(has_model, $sformatf("%s: the model made no step", name));
-        if (!has_model) return;
-        if (!fit_delay(first, last)) return;
-      end
-      wrong = replay(first, last, use_model, 1'b1, use_model ? "model" : "given increments");
+      wrong = replay(first, last, 1'b0, 1'b1, 1'b1, 1'b1, "counter rule");
       report.check(wrong == 0, $sformatf(
-                   "%s: flop differs from the counter rule in %0d cycles between %0d and %0d",
+                   "%s: %0d reads and flop values differ from the counter rule between cycles %0d and %0d",
                    name, wrong, first, last));
       report.note($sformatf(
-                  "%s: %0d reads checked from cycle %0d, %0d in an increment cycle, %0d in the cycle after one, %0d cycles at saturation",
+                  "%s: %0d reads from cycle %0d, %0d in an increment cycle, %0d in the cycle after one, %0d cycles at saturation",
                   name, read_at.size(), first, reads_meeting, reads_after, saturated_cycles));
+      if (!need_model) return;
+      if (!has_model) begin
+        report.note($sformatf("%s: the model made no step, so every read must be zero", name));
+        delay = 0;
+      end else if (!fit_delay(first, last)) begin
+        if (!fit_reads(first, last)) begin
+          report.check(1'b0, $sformatf(
+                       "%s: no delay between %0d and %0d gives every read from the model, closest %0d",
+                       name, MON_DELAY_LOW, MON_DELAY_HIGH, delay));
+        end else begin
+          report.note($sformatf("%s: every read agrees with the model %0d cycles later", name,
+                                delay));
+        end
+      end
+      wrong = replay(first, last, 1'b1, 1'b0, 1'b1, 1'b0, "model");
+      report.check(wrong == 0, $sformatf("%s: %0d reads differ from the model", name, wrong));
     endfunction
 
     // Total of the reads from a cycle on

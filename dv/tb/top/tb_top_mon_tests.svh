@@ -225,7 +225,7 @@
     end
   endfunction
 
-  function automatic void mon_model_steps(int index, const ref count_step_t steps[$]);
+  function automatic void mon_model_steps(int index, count_step_t steps[$]);
     foreach (steps[i]) mon_counters[index].add_model(int'(steps[i].cycle), steps[i].amount);
   endfunction
 
@@ -478,6 +478,9 @@
     mon_read_all(indices);
     mon_read_all(indices);
     last = env.log.apb[$].cycle;
+
+    // Let the model run on past the last read, for counts that come before their model step
+    env.wait_cycles(-MON_DELAY_LOW + 8);
     rx_env.predicting = 1'b0;
 
     // Model steps, then every read and every flop value
