@@ -349,6 +349,7 @@
     env.report.note("fill words through the header positions");
     underrun_bit = mon_header.irq_bit(IRQ_UNDERRUN);
     env.apb.write(mon_irq_status, mon_header.get("ACF_IRQ_ALL_MASK"));
+    env.wait_phase(150);
     env.apb.write(mon_tx_cfg, mon_header.get("ACF_CHAN_2X200G") << mon_header.shift("TX_CFG_CHAN"));
     env.tx_reset(1'b0);
     env.wait_phase(0);
@@ -525,6 +526,7 @@
     // Four channels with gaps, then two with words still sent for the others
     env.report.note($sformatf("cycle %0d: random reads, 4x100G", vif.cycle));
     mon_read_window(indices, 4 * FRAME_WORDS);
+    env.wait_phase(150);
     env.apb.write(mon_tx_cfg, mon_header.get("ACF_CHAN_2X200G") << mon_header.shift("TX_CFG_CHAN"));
     env.report.note($sformatf("cycle %0d: random reads, 2x200G", vif.cycle));
     mon_read_window(indices, 4 * FRAME_WORDS);
@@ -539,6 +541,7 @@
     mon_read_window(indices, 2 * FRAME_WORDS);
 
     // One channel, with drops of the flushed FIFOs
+    env.wait_phase(150);
     env.apb.write(mon_tx_cfg, mon_header.get("ACF_CHAN_1X400G") << mon_header.shift("TX_CFG_CHAN"));
     env.report.note($sformatf("cycle %0d: random reads, 1x400G", vif.cycle));
     mon_read_window(indices, 4 * FRAME_WORDS);
@@ -649,7 +652,7 @@
       if (stops.size() != 0 && sets[i] <= stops[$]) continue;
       while (next < clears.size() && clears[next] <= sets[i]) next++;
       starts.push_back(sets[i]);
-      stops.push_back(next < clears.size() ? clears[next] : 32'h7FFF_FFFF);
+      stops.push_back(next < clears.size() ? clears[next] : 32'h3FFF_FFFF);
     end
   endfunction
 
@@ -823,7 +826,7 @@
     env.apb.write(mon_rx_cfg, 32'(w));
     mon_poll(4 * FRAME_WORDS);
 
-    // Sources stopped: every bit clears and stays clear
+    // Quiet sources, then clears and mask changes once more
     set_error_ratio(0.0);
     env.client.valid_percent = 100;
     set_dests(rx_env.scenario.chan);
