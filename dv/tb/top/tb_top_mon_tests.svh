@@ -1,8 +1,8 @@
 // Monitor, counter and interrupt tests of the top-level testbench
 
   localparam int MON_SETTLE_FRAMES = 2;
-  localparam int MON_GAP_HIGH = 24;
-  localparam int MON_PHASE_PERCENT = 40;
+  localparam int MON_GAP_HIGH = 8;
+  localparam int MON_PHASE_PERCENT = 30;
   localparam int MON_DRAIN_CYCLES = 3 * FRAME_WORDS;
   // Error ratio past correction, for uncorrectable frames and returned BEI
   localparam real MON_HEAVY_RATIO = 1.2e-2;
@@ -13,6 +13,8 @@
   acf_mon_irq mon_irq;
   acf_tb_random mon_random;
   bit mon_sampling;
+  bit mon_framed[MON_COUNTERS];
+  logic [31:0] mon_align_cfg;
   int mon_frame_cycles[$];
   mon_read_t mon_polls[$];
   logic [11:0] mon_irq_status;
@@ -45,6 +47,8 @@
     mon_tx_cfg = mon_header.offset("TX_CFG");
     mon_line_cfg = mon_header.offset("LINE_CFG");
     mon_sampling = 1'b0;
+    mon_align_cfg = ALIGN_CFG_RESET;
+    foreach (mon_framed[i]) mon_framed[i] = 1'b0;
   endfunction
 
   // Sample the counter flops, the interrupt unit and the model frames after every edge
@@ -56,6 +60,10 @@
       @(negedge vif.clk);
       #(CLOCK_PERIOD / 4);
       cycle = vif.cycle;
+      // The receive model takes the expected FEC_BYPASS flag from the shadow of RX_CFG
+      if (receive_test)
+        rx_env.predictor.model.deframer.expect_bypass =
+            rx_env.predictor.rx_shadow[mon_header.shift("RX_CFG_FEC_BYPASS")];
       if (receive_test && rx_env.predictor.model.deframer.frames.size() > frames_seen) begin
         frames_seen = rx_env.predictor.model.deframer.frames.size();
         mon_frame_cycles.push_back(cycle - 1);
@@ -172,9 +180,8 @@
     mon_counters[index].note_read(cycle, value);
   endtask
 
-  // Read counters at random for a number of cycles. Some reads aim at the frame phase of the
-  // counter's last increment, in that cycle or the one after, so that reads meet increments
-  // of counters that step once a frame.
+  // Read counters at random for a number of cycles. For counters that step once a frame, some
+  // reads aim at the frame phase of the last increment, in that cycle or the one after.
   task automatic mon_read_window(int indices[$], int cycles);
     int stop;
     stop = vif.cycle + cycles;
@@ -182,7 +189,8 @@
       int index;
       int target;
       index = indices[mon_random.below(indices.size())];
-      if (mon_random.percent(MON_PHASE_PERCENT) && mon_counters[index].last_increment >= 0) begin
+      if (mon_framed[index] && mon_random.percent(MON_PHASE_PERCENT) &&
+          mon_counters[index].last_increment >= 0) begin
         target = mon_counters[index].last_increment + mon_random.below(2);
         while (target < vif.cycle + 3) target += FRAME_WORDS;
       end else begin
@@ -196,7 +204,8 @@
     foreach (indices[i]) mon_read(indices[i], vif.cycle);
   endtask
 
-  // Counters that the test must drive past saturation and reads that must meet an increment
+  // Counters that the test must drive past saturation and reads that must meet an increment.
+  // PRBS_ERR steps in every cycle of a framed line, so no read follows an idle cycle.
   function automatic void mon_require(int indices[$], bit saturate, bit meet);
     foreach (indices[i]) begin
       acf_mon_counter counter;
@@ -204,12 +213,12 @@
       if (saturate)
         env.report.check(counter.saturated_cycles > 0, $sformatf(
                          "%s never reached saturation", counter.name));
-      if (meet) begin
+      if (meet)
         env.report.check(counter.reads_meeting > 0, $sformatf(
                          "no read of %s met an increment in its cycle", counter.name));
+      if (meet && indices[i] != MON_PRBS_ERR)
         env.report.check(counter.reads_after > 0, $sformatf(
                          "no read of %s came in the cycle after an increment", counter.name));
-      end
     end
   endfunction
 
@@ -255,12 +264,12 @@
     int change;
     int n_loss;
     env.wait_phase(150);
-    n_loss = int'((ALIGN_CFG_RESET & mon_header.mask("ALIGN_CFG_N_LOSS")) >>
+    n_loss = int'((mon_align_cfg & mon_header.mask("ALIGN_CFG_N_LOSS")) >>
                   mon_header.shift("ALIGN_CFG_N_LOSS"));
     change = vif.cycle;
     channel.offset = (channel.offset + 397) % LINE_W;
+    bad_marker = env.log.t0_online + FRAME_WORDS * ((change - env.log.t0_online) / FRAME_WORDS + n_loss);
     env.wait_cycles(FRAME_WORDS / 2);
-    bad_marker = first_marker_from(change) + (n_loss - 1) * FRAME_WORDS;
     env.report.note($sformatf("cycle %0d: offset moved to %0d, last bad marker due at %0d", change,
                               channel.offset, bad_marker));
   endtask
@@ -399,6 +408,9 @@
     watchdog_cycles = 100 * FRAME_WORDS;
     for (int i = 0; i < MON_RX_COUNTERS; i++) indices.push_back(i);
     lof_only.push_back(MON_LOF_EVENTS);
+    mon_framed[MON_RX_FRAMES] = 1'b1;
+    mon_framed[MON_UNCORR] = 1'b1;
+    mon_framed[MON_BEI_ACC] = 1'b1;
     if (rx_env.scenario.randomize() with {
           w == 2;
           ratio_code == 3;
@@ -437,10 +449,16 @@
     mon_read_window(lof_only, 3 * FRAME_WORDS);
     mon_read_window(indices, 3 * FRAME_WORDS);
 
-    // Stop the GCC source and drain m_gcc, so that every drop so far is counted
+    // Stop the GCC source and drain m_gcc, so that every drop so far is counted. Clean the
+    // line and leave frame at the first bad marker, so that no frame with a stale or random
+    // BEI is output around a loss of frame, where the model counts no BEI of a cut frame.
     env.gcc.enabled = 1'b0;
     env.gcc_sink.ready_percent = 100;
-    mon_read_window(indices, (2 + 4) * FRAME_WORDS);
+    set_error_ratio(0.0);
+    mon_align_cfg = (ALIGN_CFG_RESET & ~mon_header.mask("ALIGN_CFG_N_LOSS")) |
+        (32'h1 << mon_header.shift("ALIGN_CFG_N_LOSS"));
+    env.apb.write(mon_header.offset("ALIGN_CFG"), mon_align_cfg);
+    mon_read_window(indices, 8 * FRAME_WORDS);
     gcc_lost = longint'(rx_env.predictor.gcc_all.size()) - longint'(rx_env.scoreboard.gcc_out.size());
     gcc_counted = 0;
     foreach (mon_counters[MON_GCC_DROP].increments[i]) gcc_counted += mon_counters[MON_GCC_DROP].increments[i];
