@@ -11,8 +11,7 @@ package acf_tb_top_tests_pkg;
   import acf_tb_rx_pkg::*;
   import acf_tb_top_pkg::*;
   import acf_tb_gcl_pkg::*;
-
-  import "DPI-C" function int acf_regs_lookup(input string name, output int unsigned value);
+  import acf_tb_mon_pkg::*;
 
   // Keep the tests in a class, because Verilator inlines module tasks into one
   // coroutine of the initial block, which the C++ compiler takes over 20 minutes on
@@ -33,6 +32,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_e2e_tests.svh"
 `include "tb_top_line_tests.svh"
 `include "tb_top_gcl_tests.svh"
+`include "tb_top_mon_tests.svh"
 
     function new(virtual acf_tb_if vif);
       this.vif = vif;
@@ -46,10 +46,11 @@ package acf_tb_top_tests_pkg;
       $display("tb_top %s: seed %0d", test_name, seed);
       receive_test = test_name.len() > 3 &&
           (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_" ||
-           test_name.substr(0, 2) == "gl_");
+           test_name.substr(0, 2) == "gl_" || test_name.substr(0, 5) == "mn_rx_");
       top_env = new(vif, seed, test_name);
       env = top_env.tx;
       rx_env = top_env.rx;
+      mon_check_header();
 
       // Loop the line back through the channel for the receive tests only
       if (receive_test) begin
@@ -60,7 +61,9 @@ package acf_tb_top_tests_pkg;
       end
       top_env.start(receive_test);
 
-      if (test_name.substr(0, 2) == "gl_") begin
+      if (test_name.substr(0, 2) == "mn_") begin
+        run_mon_test(test_name);
+      end else if (test_name.substr(0, 2) == "gl_") begin
         run_gl_test(test_name);
       end else if (test_name.substr(0, 2) == "ln_") begin
         run_line_test(test_name);
