@@ -6,6 +6,19 @@ dv/checkers/acf_ctl_chk.sv
 dv/checkers/acf_frame_aligner_chk.sv
 dv/checkers/acf_rx_deframer_chk.sv
 dv/checkers/acf_tx_framer_chk.sv
+dv/checkers/acf_syn_gen_chk.sv
+dv/tb/syn_gen/acf_syn_gen_bind.sv
+dv/checkers/acf_dec_lane_chk.sv
+dv/tb/dec_lane/acf_dec_lane_bind.sv
+dv/checkers/acf_iter_sched_chk.sv
+dv/tb/dec_core/acf_iter_sched_bind.sv
+dv/checkers/acf_upd_path_chk.sv
+dv/checkers/acf_window_mem_chk.sv
+dv/tb/window_mem/acf_window_mem_bind.sv
+dv/checkers/acf_syn_inv_chk.sv
+dv/tb/dec_core/acf_syn_inv_bind.sv
+dv/checkers/acf_rx_timing_chk.sv
+dv/tb/top/acf_top_binds.sv
 dv/model/acf_model_pkg.sv
 dv/model/acf_rx_model_pkg.sv
 dv/tb/top/acf_tb_if.sv
