@@ -287,8 +287,9 @@ module acf_rx_timing_chk
     busy_until = now + FRAME - gain;
   endfunction
 
-  // Find the slot that each row pair completes
+  // Count every edge and find the slot that each row pair completes
   initial begin
+    now = 0;
     foreach (slot_ending[k]) slot_ending[k] = -1;
     for (int j = 0; j < FRAME_SLOTS; j++) slot_ending[last_pair(j)] = j;
   end
@@ -304,7 +305,6 @@ module acf_rx_timing_chk
     gap_ok = 1'b1;
     latency_ok = 1'b1;
     if (!rst_n) begin
-      now = 0;
       loopback_q = 1'b0;
       slots_started = 0;
       issues_checked = 0;
@@ -433,8 +433,8 @@ module acf_rx_timing_chk
           end
         end
       end
-      now++;
     end
+    now++;
   end
   /* verilator lint_on BLKSEQ */
 
