@@ -35,6 +35,8 @@ module acf_rx_timing_chk
   localparam int GAIN_MAX = 18;
   localparam int WINDOW_LAT = 6;
   localparam int BACK_END_LAT = 4;
+  // Latency is taken from the line word that starts the first row pair of a slot, which can be
+  // one cycle before the word that holds its first bit, so the figure errs high by up to 1.
   localparam int FRONT_LAT = 5 + 3;
   localparam int LATENCY_MARGIN = 64;
   localparam int FRAME_SLOTS = 300;
@@ -384,6 +386,8 @@ module acf_rx_timing_chk
       loopback_q = ctl_client_loopback;
 
       if (flush) begin
+        // Keep the words of row pairs that left the window by this cycle, because only a soft
+        // reset clears the deframer and the client adapter.
         forget();
         if (!rx_srst) drop_client_words(now + BACK_END_LAT + 1);
       end else begin
