@@ -70,6 +70,8 @@ package acf_tb_mon_pkg;
     bit deposit_request;
     int deposit_index;
     logic [31:0] deposit_value;
+    int syn_inv_slots;
+    int timing_words;
   endclass
 
   acf_mon_probe mon_probe = new();

@@ -75,6 +75,13 @@ package acf_tb_top_tests_pkg;
         run_tx_test(test_name);
       end
 
+      // Fail a receive test whose bound checkers saw none of its client words
+      $display("tb_top %s: stored syndromes checked in %0d slots, %0d client word cycles checked",
+               test_name, mon_probe.syn_inv_slots, mon_probe.timing_words);
+      if (receive_test && rx_env.scoreboard.client_matched > 0)
+        env.report.check(mon_probe.timing_words > 0,
+                         "the receive timing checker saw none of the client words");
+
       $display("tb_top %s: %0d passed, %0d failed", test_name, env.report.passed,
                env.report.failed);
       if (env.report.failed != 0 || env.report.passed == 0) $fatal(1, "tb_top %s: failed", test_name);
