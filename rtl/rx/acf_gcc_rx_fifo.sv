@@ -69,15 +69,33 @@ module acf_gcc_rx_fifo
   end
 
   // Hold an offered byte through a soft reset until it is taken
+  logic offered_q;
+  logic fresh_q;
+  logic withdraw;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_gcc_tvalid <= 1'b0;
-    end else if (load) begin
-      m_gcc_tvalid <= 1'b1;
-    end else if (take) begin
-      m_gcc_tvalid <= 1'b0;
+      fresh_q <= 1'b0;
+    end else begin
+      fresh_q <= load;
     end
   end
+
+  // Drop a byte loaded at the edge on which the soft reset starts. It would
+  // first show in a reset cycle, and no byte may be offered new in reset.
+  assign withdraw = srst & fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else if (load) begin
+      offered_q <= 1'b1;
+    end else if (take || withdraw) begin
+      offered_q <= 1'b0;
+    end
+  end
+
+  assign m_gcc_tvalid = offered_q & ~withdraw;
 
   always_ff @(posedge clk) begin
     if (load) begin
