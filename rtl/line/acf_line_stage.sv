@@ -253,17 +253,23 @@ module acf_line_stage
   assign line_align_data = rx_data_q1;
 
   // Drive the line
+  logic [LINE_W-1:0] tx_line_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_line_data <= '0;
+      tx_line_q <= '0;
     end else if (cfg_loopback) begin
-      tx_line_data <= rx_data_q1;
+      tx_line_q <= rx_data_q1;
     end else if (tx_valid_q1 && !tx_srst) begin
-      tx_line_data <= tx_data_q1 ^ err_mask;
+      tx_line_q <= tx_data_q1 ^ err_mask;
     end else begin
-      tx_line_data <= '0;
+      tx_line_q <= '0;
     end
   end
+
+  // Blank the word still in the output register when TX_SRST starts, so
+  // the line is zero from the first cycle of the reset
+  assign tx_line_data = tx_line_q & {LINE_W{~tx_srst | cfg_loopback}};
 
   // Predict each received bit from the 28th and 31st before it
   always_ff @(posedge clk) begin
