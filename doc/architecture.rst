@@ -875,10 +875,20 @@ checkers of the update path, the window memory and the scheduler assert the
 parts of the second and third that their own ports show: each accepted flip
 pushed once to each of its queues with its crossing term, every flip-map word
 equal to the XOR of the masks requested for it, and the slot and output
-timing. In the decoding-core testbench, a bound checker (``acf_syn_inv_chk``)
-keeps its own copy of the blocks of the window, applies every committed flip,
-and asserts the first statement in cycle S_j + 52 of every slot, together
-with the commit, own write-back and freed-set parts of the second.
+timing. A bound checker (``acf_syn_inv_chk``) keeps its own copy of the
+blocks of the window, applies every committed flip, and asserts the first
+statement in cycle S_j + 52 of every slot, together with the commit, own
+write-back and freed-set parts of the second. Each syndrome queue has a
+checker of its own (``acf_syn_queue_chk``) that holds a reference queue and
+asserts that entries leave in order, once each, within four cycles, and
+SymbiYosys proves the same properties for every input sequence
+(``make formal``). At the top level a further checker (``acf_rx_timing_chk``)
+rebuilds the schedule from the generator writes, ``ctl_core_w`` and RX_SRST
+alone, and asserts in every cycle that each slot issues, is accepted and
+drains on time, that the window outputs the planned row pair, and that
+``m_client_tvalid`` is high in exactly the cycles of the slot map, at a
+latency of at most 320 W + 64. All of these checkers are bound in the
+decoding-core testbench and in every top-level test.
 
 1. **Syndromes match the corrected data.** In cycle S_j + 52 of every slot,
    for every stored set t other than the forming set, including a retiring set

@@ -62,7 +62,8 @@ module acf_rx_deframer_chk
   assert property (@(posedge clk) !rst_n |=> !m_gcc_tvalid && !client_valid);
 
   a_gcc_no_rise_in_srst :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_srst |=> !$rose(m_gcc_tvalid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_srst |-> !m_gcc_tvalid || $past(m_gcc_tvalid && !m_gcc_tready));
 
   a_info_quiet_in_srst :
   assert property (@(posedge clk) disable iff (!rst_n) rx_srst |=> !client_valid && !client_next_valid);
