@@ -482,6 +482,32 @@ module tb_rx_deframer;
     repeat (40) @(negedge clk);
     report.check(gcc_taken == gcc_sent, $sformatf(
                  "after RX_SRST %0d bytes taken, %0d sent", gcc_taken.size(), gcc_sent.size()));
+
+    // Fill the FIFO, drain it at full rate and start RX_SRST on a load edge.
+    // The byte loaded on that edge must not be offered in the reset.
+    ready_percent = 0;
+    plan.delete();
+    for (int f = 0; f < 2; f++) add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b0, 40);
+    play();
+    repeat (40) @(negedge clk);
+    ready_percent = 100;
+    repeat (5) @(negedge clk);
+    report.check(m_gcc_tvalid === 1'b1, "no GCC byte offered while the FIFO drains");
+    @(posedge clk);
+    rx_srst <= 1'b1;
+    dropped_valid = 1'b0;
+    repeat (20) begin
+      @(negedge clk);
+      if (m_gcc_tvalid !== 1'b0) dropped_valid = 1'b1;
+    end
+    report.note($sformatf("RX_SRST from a load edge at cycle %0d", cycle - 20));
+    report.check(!dropped_valid, "a GCC byte was offered in RX_SRST after the sink took the last one");
+    rx_srst = 1'b0;
+    taken_before = gcc_taken.size();
+    repeat (40) @(negedge clk);
+    report.check(gcc_taken.size() == taken_before, $sformatf(
+                 "%0d bytes taken after an RX_SRST that flushed the FIFO",
+                 gcc_taken.size() - taken_before));
   endtask
 
   // Taken bytes in sent order, and every byte taken or counted as dropped
