@@ -145,6 +145,14 @@ package acf_rx_model_pkg;
     bit                  uncorr;
   } frame_record_t;
 
+  // Received BEI of an output frame, taken with its row pair 0
+  typedef struct {
+    longint              cycle;
+    int                  lock;
+    int                  block;
+    logic [OH_BEI_W-1:0] bei;
+  } bei_record_t;
+
   // Seeded generator
   class acf_rx_random;
     logic [63:0] state;
@@ -1601,6 +1609,7 @@ package acf_rx_model_pkg;
     bit lomf;
 
     frame_record_t frames[$];
+    bei_record_t bei_records[$];
     client_record_t clients[$];
     int slot_of_pair[WORDS_PER_FRAME][$];
 
@@ -1702,6 +1711,10 @@ package acf_rx_model_pkg;
         counter = OH_FC_W'(field(info, OH_FC_LSB, OH_FC_W));
         frame_chan = decide_chan(mode, counter[7:0]);
         frame_counter = counter;
+
+        // Take the BEI now, so a frame cut short later still adds it
+        bei_records.push_back('{cycle: cycle, lock: lock_count, block: block,
+                              bei: OH_BEI_W'(field(info, OH_BEI_LSB, OH_BEI_W))});
       end
 
       foreach (slot_of_pair[k][i]) begin
@@ -1781,11 +1794,15 @@ package acf_rx_model_pkg;
       out = core.step(in);
 
       // The window still delivers its word in a loss-of-frame flush cycle, but a
-      // soft reset also clears the deframer, which then never sees that word
-      if (was_running && !core.running && in.srst) deframer.restart();
+      // soft reset also clears the deframer, which then never sees that word.
+      // Skip the take, or a row pair 0 in that cycle would open a frame.
+      if (in.srst) begin
+        if (was_running) deframer.restart();
+        return out;
+      end
       if (out.word.valid) deframer.take(out.cycle, out.block, out.word);
       if (out.next_word.valid) deframer.take(out.cycle, out.block, out.next_word);
-      if (was_running && !core.running && !in.srst) deframer.restart();
+      if (was_running && !core.running) deframer.restart();
       return out;
     endfunction
   endclass

@@ -465,6 +465,7 @@ package acf_tb_rx_pkg;
     longint uncorr_frames;
     longint corrected_bits;
     int highest_w;
+    int reset_drops;
 
     function new(acf_bch code, acf_tx_model tx, acf_tb_report report_in);
       model = new(code, tx);
@@ -482,6 +483,7 @@ package acf_tb_rx_pkg;
       uncorr_frames = 0;
       corrected_bits = 0;
       highest_w = 0;
+      reset_drops = 0;
     endfunction
 
     // Expect the GCC bytes of a frame once its GCC words are out of the window
@@ -514,6 +516,17 @@ package acf_tb_rx_pkg;
       gcc = gcc[0:0];
     endfunction
 
+    // Drop the words that a reset catches in the deframer and client adapter.
+    // Words due in this cycle were compared before the model reached it.
+    function void drop_in_flight(longint cycle);
+      client_record_t kept[$];
+      foreach (clients[i]) begin
+        if (clients[i].cycle > cycle) reset_drops++;
+        else kept.push_back(clients[i]);
+      end
+      clients = kept;
+    endfunction
+
     // One receive cycle: shadows, aligner, core, deframer
     function void step(longint cycle, acf_line_channel line, bit srst, logic [31:0] rx_cfg,
                        logic [31:0] align_cfg);
@@ -529,6 +542,7 @@ package acf_tb_rx_pkg;
         started = 1'b1;
       end
       if (srst && !srst_before) empty_gcc_fifo();
+      if (srst) drop_in_flight(cycle);
       srst_before = srst;
       if (srst || !aligner.in_frame()) begin
         rx_shadow = rx_cfg;
@@ -575,18 +589,18 @@ package acf_tb_rx_pkg;
         end
       end
 
-      // Client words and overhead of finished frames
+      // Client words, received BEI at row pair 0, finished frames
       for (int i = clients_before; i < model.deframer.clients.size(); i++) begin
         clients.push_back(model.deframer.clients[i]);
         if (keep_history) history.push_back(model.deframer.clients[i]);
       end
       model.deframer.clients.delete();
-      for (int i = frames_before; i < model.deframer.frames.size(); i++) begin
-        frame_record_t record;
-        record = model.deframer.frames[i];
-        if (record.bei != 0) bei.push_back('{cycle: cycle, amount: longint'(record.bei)});
-        open_group = 0;
-      end
+      foreach (model.deframer.bei_records[i])
+      if (model.deframer.bei_records[i].bei != 0)
+        bei.push_back('{cycle: model.deframer.bei_records[i].cycle,
+                        amount: longint'(model.deframer.bei_records[i].bei)});
+      model.deframer.bei_records.delete();
+      if (model.deframer.frames.size() != frames_before) open_group = 0;
     endfunction
   endclass
 
@@ -812,6 +826,7 @@ package acf_tb_rx_pkg;
     bit gcc_drops_allowed;
     logic [31:0] counter_reads[logic [11:0]][$];
     int counter_cycles[logic [11:0]][$];
+    int counter_delays[string][$];
 
     function new(acf_tb_env env_in, int seed, string name);
       env = env_in;
@@ -931,24 +946,28 @@ package acf_tb_rx_pkg;
       return total;
     endfunction
 
-    // Check the reads of one counter against the model with one pipeline delay for all of them
-    function void check_counter(string name, logic [11:0] addr, const ref count_step_t steps[$],
-                                input int delay_min = 0);
-      int found;
+    // Check the reads of one counter against the model with one pipeline delay for all of them.
+    // The steps sit at the model cycle of the event, so a counter can lag them but never lead.
+    function void check_counter(string name, logic [11:0] addr, const ref count_step_t steps[$]);
+      int matching[$];
       string values;
+      counter_delays[name] = matching;
       if (!counter_reads.exists(addr) || counter_reads[addr].size() < 2) begin
         env.report.check(1'b0, $sformatf("%s read fewer than twice", name));
         return;
       end
-      found = NO_DELAY;
-      for (int delay = delay_min; delay <= COUNTER_DELAY_MAX && found == NO_DELAY; delay++) begin
+
+      // Collect every delay that explains all the reads
+      for (int delay = 0; delay <= COUNTER_DELAY_MAX; delay++) begin
         bit ok;
         ok = 1'b1;
         for (int i = 1; i < counter_reads[addr].size(); i++)
         ok &= longint'(counter_reads[addr][i]) == sum_between(
             steps, counter_cycles[addr][i-1] - delay, counter_cycles[addr][i] - delay);
-        if (ok) found = delay;
+        if (ok) matching.push_back(delay);
       end
+      counter_delays[name] = matching;
+
       values = "";
       for (int i = 1; i < counter_reads[addr].size(); i++)
       values = {
@@ -961,27 +980,48 @@ package acf_tb_rx_pkg;
             counter_reads[addr][i]
         )
       };
-      env.report.check(found != NO_DELAY, $sformatf("%s reads differ from the model (model/read):%s", name,
-                                             values));
-      if (found == NO_DELAY) begin
+      env.report.check(matching.size() != 0, $sformatf(
+                       "%s reads differ from the model at every delay of 0..%0d (model/read):%s",
+                       name, COUNTER_DELAY_MAX, values));
+      if (matching.size() == 0) begin
         scoreboard.record_failure(longint'(counter_cycles[addr][$]), $sformatf(
                                   "%s model/read%s", name, values), "see the reads");
       end else begin
-        env.report.note($sformatf("%s matches the model (model/read:%s), counted %0d cycles after the output", name,
-                                  values, found));
+        env.report.note($sformatf(
+                        "%s matches the model (model/read:%s), counted %0d to %0d cycles after the model event",
+                        name, values, matching[0], matching[$]));
       end
     endfunction
 
+    // Require a delay that two counters share, for counts made in the same cycle
+    function void check_same_delay(string first, string second);
+      int first_delays[$];
+      int second_delays[$];
+      bit shared;
+      if (!counter_delays.exists(first) || !counter_delays.exists(second)) return;
+      first_delays = counter_delays[first];
+      second_delays = counter_delays[second];
+      if (first_delays.size() == 0 || second_delays.size() == 0) return;
+      shared = 1'b0;
+      foreach (first_delays[i]) foreach (second_delays[k]) shared |= first_delays[i] == second_delays[k];
+      env.report.check(shared, $sformatf(
+                       "%s (delay %0d to %0d) and %s (delay %0d to %0d) match the model at no common delay",
+                       first, first_delays[0], first_delays[$], second, second_delays[0],
+                       second_delays[$]));
+    endfunction
+
+    // RX_FRAMES counts a frame in the cycle its uncorrectable count goes to UNCORR
     function void check_counters();
       count_step_t gcc_drops[$];
       check_counter("CORR_ONES", REG_CORR_ONES, predictor.corr_ones);
       check_counter("CORR_ZEROS", REG_CORR_ZEROS, predictor.corr_zeros);
       check_counter("UNCORR", REG_UNCORR, predictor.uncorr);
       check_counter("DEFERRED", REG_DEFERRED, predictor.deferred);
-      check_counter("RX_FRAMES", REG_RX_FRAMES, predictor.frames_out, -FRAME_WORDS);
-      check_counter("BEI_ACC", REG_BEI_ACC, predictor.bei, -FRAME_WORDS);
+      check_counter("RX_FRAMES", REG_RX_FRAMES, predictor.frames_out);
+      check_counter("BEI_ACC", REG_BEI_ACC, predictor.bei);
       check_counter("LOF_EVENTS", REG_LOF_EVENTS, predictor.aligner.lof_events);
       if (!gcc_drops_allowed) check_counter("GCC_DROP", REG_GCC_DROP, gcc_drops);
+      check_same_delay("RX_FRAMES", "UNCORR");
     endfunction
 
     // Client words out against client words in, channel by channel

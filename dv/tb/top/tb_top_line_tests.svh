@@ -337,6 +337,7 @@
     foreach (model.deferred[i]) if (model.deferred[i].cycle > mark.cycle) bits[irq_bit["DEFER"]] = 1'b1;
     foreach (model.aligner.lof_events[i])
       if (model.aligner.lof_events[i].cycle > mark.cycle) bits[irq_bit["LOF"]] = 1'b1;
+    foreach (model.bei[i]) if (model.bei[i].cycle > mark.cycle) bits[irq_bit["BEI"]] = 1'b1;
     last_bdi = 1'b0;
     last_lomf = 1'b0;
     foreach (model.model.deframer.frames[k]) begin
@@ -345,7 +346,6 @@
       if (k >= mark.frames) begin
         if (record.bdi && !last_bdi) bits[irq_bit["BDI"]] = 1'b1;
         if (record.lomf && !last_lomf) bits[irq_bit["LOMF"]] = 1'b1;
-        if (record.bei != 0) bits[irq_bit["BEI"]] = 1'b1;
         if (record.mode_mismatch) bits[irq_bit["MODE_MISMATCH"]] = 1'b1;
       end
       last_bdi = record.bdi;
