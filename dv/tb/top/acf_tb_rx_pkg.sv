@@ -520,16 +520,17 @@ package acf_tb_rx_pkg;
     // Words due in this cycle were compared before the model reached it.
     function void drop_in_flight(longint cycle);
       client_record_t kept[$];
-      foreach (clients[i]) begin
-        if (clients[i].cycle > cycle) reset_drops++;
-        else kept.push_back(clients[i]);
-      end
+      foreach (clients[i]) if (clients[i].cycle <= cycle) kept.push_back(clients[i]);
+      if (kept.size() == clients.size()) return;
+      $display("tb_top: %0d predicted words from cycle %0d on dropped, caught in flight by a receive reset",
+               clients.size() - kept.size(), cycle + 1);
+      reset_drops += clients.size() - kept.size();
       clients = kept;
     endfunction
 
     // One receive cycle: shadows, aligner, core, deframer
-    function void step(longint cycle, acf_line_channel line, bit srst, logic [31:0] rx_cfg,
-                       logic [31:0] align_cfg);
+    function void step(longint cycle, acf_line_channel line, bit srst, bit srst_next,
+                       logic [31:0] rx_cfg, logic [31:0] align_cfg);
       core_in_t in;
       core_out_t out;
       int frames_before;
@@ -542,7 +543,7 @@ package acf_tb_rx_pkg;
         started = 1'b1;
       end
       if (srst && !srst_before) empty_gcc_fifo();
-      if (srst) drop_in_flight(cycle);
+      if (srst || srst_next) drop_in_flight(cycle);
       srst_before = srst;
       if (srst || !aligner.in_frame()) begin
         rx_shadow = rx_cfg;
@@ -858,6 +859,7 @@ package acf_tb_rx_pkg;
       logic [31:0] rx_cfg;
       logic [31:0] align_cfg;
       logic [31:0] ctrl;
+      logic [31:0] ctrl_next;
       int seen;
       int last_low;
       bit block_reset;
@@ -895,8 +897,19 @@ package acf_tb_rx_pkg;
           ctrl = '0;
           while (seen < env.log.apb.size() && env.log.apb[seen].cycle <= cycle) seen++;
         end
+
+        // Look ahead at a CTRL write that completes in this cycle. RX_SRST acts from the
+        // next cycle, whose m_client sample comes before the model steps that cycle.
+        ctrl_next = ctrl;
+        for (int i = seen; i < env.log.apb.size() && env.log.apb[i].cycle == cycle; i++) begin
+          apb_access_t access;
+          access = env.log.apb[i];
+          if (access.write && !access.slverr && access.addr == REG_CTRL)
+            ctrl_next = merge_write(ctrl_next, access.data, access.strb, write_mask(REG_CTRL));
+        end
         if (predicting)
-          predictor.step(cycle, line, ctrl[CTRL_RX_SRST] || block_reset, rx_cfg, align_cfg);
+          predictor.step(cycle, line, ctrl[CTRL_RX_SRST] || block_reset, ctrl_next[CTRL_RX_SRST],
+                         rx_cfg, align_cfg);
       end
     endtask
 

@@ -49,8 +49,6 @@
   int line_t0;
   count_step_t prbs_checks[$];
   client_beat_t out_words[$];
-  int dropped_predictions;
-  int last_ctrl_write;
   int client_valid_in_rx_srst;
   int client_ready_in_rx_srst;
   bit out_users[$];
@@ -211,7 +209,6 @@
     vif.penable = 1'b1;
     @(posedge vif.clk);
     write_cycle = vif.cycle;
-    last_ctrl_write = write_cycle;
     if (sink_ready >= 0) env.gcc_sink.ready_percent = sink_ready;
     env.report.check(vif.pready === 1'b1 && vif.pslverr === 1'b0, $sformatf(
                      "cycle %0d: CTRL write with pready %b pslverr %b", write_cycle, vif.pready,
@@ -264,38 +261,6 @@
     if (keep) rx_env.predictor.gcc.push_back(held);
     env.report.note($sformatf("cycle %0d: GCC expectations flushed, %0d byte kept", vif.cycle, keep));
   endfunction
-
-  // Drop the predicted words after a reset took hold, which the model still had in flight.
-  // Runs between the model step and the port sample of each cycle.
-  function automatic void drop_predictions_after(int cycle);
-    client_record_t kept[$];
-    int dropped;
-    dropped = 0;
-    foreach (rx_env.predictor.clients[i]) begin
-      if (rx_env.predictor.clients[i].cycle > cycle) dropped++;
-      else kept.push_back(rx_env.predictor.clients[i]);
-    end
-    rx_env.predictor.clients = kept;
-    dropped_predictions += dropped;
-  endfunction
-
-  task automatic drop_in_flight(int cycle);
-    repeat (16) begin
-      @(negedge vif.clk);
-      #(CLOCK_PERIOD / 4);
-      drop_predictions_after(cycle);
-    end
-    env.report.note($sformatf("%0d predicted words after the reset in cycle %0d dropped",
-                              dropped_predictions, cycle));
-  endtask
-
-  task automatic drop_after_ctrl_write();
-    int previous_write;
-    previous_write = last_ctrl_write;
-    while (last_ctrl_write == previous_write) @(negedge vif.clk);
-    drop_predictions_after(last_ctrl_write);
-    drop_in_flight(last_ctrl_write);
-  endtask
 
   // Lock the receiver with error insertion set up while the transmitter is in reset
   task automatic start_line_run(acf_tb_scenario step, int w, logic [31:0] line_cfg,
@@ -483,9 +448,6 @@
     beats_before = env.log.client_beats.size();
     locks = rx_env.predictor.aligner.sync_cycles.size();
     env.ctrl[CTRL_RX_SRST] = 1'b1;
-    fork
-      drop_after_ctrl_write();
-    join_none
     ctrl_write_read(env.ctrl, -1, reg_status, set_cycle, value, read_cycle);
     env.report.note($sformatf("RX_SRST set in cycle %0d", set_cycle));
     env.report.check(value[1:0] == ALIGN_HUNT && !value[status_in_frame] && !value[status_lof],
@@ -637,9 +599,6 @@
     cycles = 3 + line_random.below(20);
     @(posedge vif.clk);
     reset_start = vif.cycle;
-    fork
-      drop_in_flight(reset_start);
-    join_none
     fork
       env.clock_reset.reset(cycles);
       begin
