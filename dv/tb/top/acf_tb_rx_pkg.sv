@@ -465,7 +465,6 @@ package acf_tb_rx_pkg;
     longint uncorr_frames;
     longint corrected_bits;
     int highest_w;
-    int reset_drops;
 
     function new(acf_bch code, acf_tx_model tx, acf_tb_report report_in);
       model = new(code, tx);
@@ -483,7 +482,6 @@ package acf_tb_rx_pkg;
       uncorr_frames = 0;
       corrected_bits = 0;
       highest_w = 0;
-      reset_drops = 0;
     endfunction
 
     // Expect the GCC bytes of a frame once its GCC words are out of the window
@@ -524,7 +522,6 @@ package acf_tb_rx_pkg;
       if (kept.size() == clients.size()) return;
       $display("tb_top: %0d predicted words from cycle %0d on dropped, caught in flight by a receive reset",
                clients.size() - kept.size(), cycle + 1);
-      reset_drops += clients.size() - kept.size();
       clients = kept;
     endfunction
 
