@@ -49,8 +49,6 @@
   int line_origin;
   count_step_t prbs_checks[$];
   client_beat_t out_words[$];
-  int dropped_predictions;
-  int last_ctrl_write;
   int client_valid_in_rx_srst;
   int client_ready_in_rx_srst;
   bit out_users[$];
@@ -211,7 +209,6 @@
     vif.penable = 1'b1;
     @(posedge vif.clk);
     write_cycle = vif.cycle;
-    last_ctrl_write = write_cycle;
     if (sink_ready >= 0) env.gcc_sink.ready_percent = sink_ready;
     env.report.check(vif.pready === 1'b1 && vif.pslverr === 1'b0, $sformatf(
                      "cycle %0d: CTRL write with pready %b pslverr %b", write_cycle, vif.pready,
@@ -265,38 +262,6 @@
     env.report.note($sformatf("cycle %0d: GCC expectations flushed, %0d byte kept", vif.cycle, keep));
   endfunction
 
-  // Drop the predicted words after a reset took hold, which the model still had in flight.
-  // Runs between the model step and the port sample of each cycle.
-  function automatic void drop_predictions_after(int cycle);
-    client_record_t kept[$];
-    int dropped;
-    dropped = 0;
-    foreach (rx_env.predictor.clients[i]) begin
-      if (rx_env.predictor.clients[i].cycle > cycle) dropped++;
-      else kept.push_back(rx_env.predictor.clients[i]);
-    end
-    rx_env.predictor.clients = kept;
-    dropped_predictions += dropped;
-  endfunction
-
-  task automatic drop_in_flight(int cycle);
-    repeat (16) begin
-      @(negedge vif.clk);
-      #(CLOCK_PERIOD / 4);
-      drop_predictions_after(cycle);
-    end
-    env.report.note($sformatf("%0d predicted words after the reset in cycle %0d dropped",
-                              dropped_predictions, cycle));
-  endtask
-
-  task automatic drop_after_ctrl_write();
-    int previous_write;
-    previous_write = last_ctrl_write;
-    while (last_ctrl_write == previous_write) @(negedge vif.clk);
-    drop_predictions_after(last_ctrl_write);
-    drop_in_flight(last_ctrl_write);
-  endtask
-
   // First transmit frame that a setting write completed in a cycle reaches
   function automatic int first_frame_of(int cycle);
     return (cycle - line_t0 + TX_SETTING_LEAD) / FRAME_WORDS + 1;
@@ -344,6 +309,7 @@
     foreach (model.deferred[i]) if (model.deferred[i].cycle > mark.cycle) bits[irq_bit["DEFER"]] = 1'b1;
     foreach (model.aligner.lof_events[i])
       if (model.aligner.lof_events[i].cycle > mark.cycle) bits[irq_bit["LOF"]] = 1'b1;
+    foreach (model.bei[i]) if (model.bei[i].cycle > mark.cycle) bits[irq_bit["BEI"]] = 1'b1;
     last_bdi = 1'b0;
     last_lomf = 1'b0;
     foreach (model.model.deframer.frames[k]) begin
@@ -352,7 +318,6 @@
       if (k >= mark.frames) begin
         if (record.bdi && !last_bdi) bits[irq_bit["BDI"]] = 1'b1;
         if (record.lomf && !last_lomf) bits[irq_bit["LOMF"]] = 1'b1;
-        if (record.bei != 0) bits[irq_bit["BEI"]] = 1'b1;
         if (record.mode_mismatch) bits[irq_bit["MODE_MISMATCH"]] = 1'b1;
       end
       last_bdi = record.bdi;
@@ -481,6 +446,14 @@
     start_mode_change(RESET_TEST_W + 1);
     env.wait_cycles(FRAME_WORDS / 2 + line_random.below(FRAME_WORDS));
 
+    // Wait for the channelization switch. During the announcement a word for a
+    // newly announced channel fills its FIFO and holds s_client_tready low until
+    // the switch, which would hide whether RX_SRST stops the transmit path.
+    do begin
+      env.apb.read(reg_status, value);
+    end while (value[status_tx_announcing]);
+    env.report.note($sformatf("cycle %0d: announcement over, STATUS 0x%08h", last_access(), value));
+
     // Hold a byte on m_gcc into the reset
     env.gcc_sink.ready_percent = 0;
     for (int i = 0; i < 2 * FRAME_WORDS && vif.m_gcc_tvalid !== 1'b1; i++) @(posedge vif.clk);
@@ -490,9 +463,6 @@
     beats_before = env.log.client_beats.size();
     locks = rx_env.predictor.aligner.sync_cycles.size();
     env.ctrl[CTRL_RX_SRST] = 1'b1;
-    fork
-      drop_after_ctrl_write();
-    join_none
     ctrl_write_read(env.ctrl, -1, reg_status, set_cycle, value, read_cycle);
     env.report.note($sformatf("RX_SRST set in cycle %0d", set_cycle));
     env.report.check(value[1:0] == ALIGN_HUNT && !value[status_in_frame] && !value[status_lof],
@@ -644,9 +614,6 @@
     cycles = 3 + line_random.below(20);
     @(posedge vif.clk);
     reset_start = vif.cycle;
-    fork
-      drop_in_flight(reset_start);
-    join_none
     fork
       env.clock_reset.reset(cycles);
       begin
