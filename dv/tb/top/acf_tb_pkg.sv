@@ -1073,12 +1073,12 @@ package acf_tb_pkg;
       for (int e = 0; e + 1 < epochs.size(); e++) begin
         int zero_bad;
         zero_bad = 0;
-        for (int c = epochs[e].stop + 3; c < epochs[e+1].start; c++)
+        for (int c = epochs[e].stop + 1; c < epochs[e+1].start; c++)
         if (log.tx_words[c] != '0) zero_bad++;
         report.check(zero_bad == 0, $sformatf(
                      "tx_line_data nonzero in %0d cycles of TX_SRST (cycles %0d..%0d)",
                      zero_bad,
-                     epochs[e].stop + 3,
+                     epochs[e].stop + 1,
                      epochs[e+1].start - 1
                      ));
 

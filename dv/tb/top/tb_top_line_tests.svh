@@ -181,7 +181,7 @@
           rule_fail($sformatf("cycle %0d under TX_SRST: s_client_tready %b s_gcc_tready %b", cycle,
                               vif.s_client_tready, vif.s_gcc_tready));
       end
-      if (ctrl_before[CTRL_TX_SRST] && !line_loop && vif.tx_line_data !== '0)
+      if (ctrl_now[CTRL_TX_SRST] && !line_loop && vif.tx_line_data !== '0)
         rule_fail($sformatf("cycle %0d under TX_SRST: tx_line_data not zero (%0d ones)", cycle,
                             $countones(vif.tx_line_data)));
       if (ctrl_two_before[CTRL_TX_SRST] && !ctrl_before[CTRL_TX_SRST] && !ctrl_now[CTRL_TX_SRST] &&
