@@ -17,4 +17,5 @@ dv/checkers/acf_window_mem_chk.sv
 dv/tb/window_mem/acf_window_mem_bind.sv
 dv/checkers/acf_syn_inv_chk.sv
 dv/tb/dec_core/acf_syn_inv_bind.sv
++incdir+dv/tb/dec_core
 dv/tb/dec_core/tb_dec_core.sv

@@ -119,6 +119,8 @@ module tb_dec_core;
   longint deferred_dut;
   probe_t probes[$];
 
+`include "tb_dec_core_corner.svh"
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -405,6 +407,7 @@ module tb_dec_core;
       take_latency(window_deframer_word);
       take_latency(window_deframer_next_word);
       watch_probes();
+      watch_corner(expected);
 
       // Data against the transmitted frame
       foreach (model.records[i]) begin
@@ -413,8 +416,12 @@ module tb_dec_core;
         record = model.records[i];
         sent_frame = base_of_lock.exists(record.lock) ? base_of_lock[record.lock] + record.block :
             -1;
-        if (sent_frame >= 0 && sent_frame < total_frames)
-          residual_bits += $countones(record.data ^ sent[WORDS_PER_FRAME*sent_frame+record.pair]);
+        if (sent_frame >= 0 && sent_frame < total_frames) begin
+          int bits;
+          bits = $countones(record.data ^ sent[WORDS_PER_FRAME*sent_frame+record.pair]);
+          residual_bits += bits;
+          note_residual(record.block, bits);
+        end
       end
       model.records.delete();
       if (expected.uncorr_valid) begin
@@ -559,7 +566,8 @@ module tb_dec_core;
           config_value.change_epoch = 7;
           config_value.out_frames   = 8;
         end
-        default: $fatal(1, "tb_dec_core: unknown test %s", test);
+        default:
+        if (!corner_config(test, config_value, clean)) $fatal(1, "tb_dec_core: unknown test %s", test);
       endcase
     end
 
@@ -634,6 +642,7 @@ module tb_dec_core;
       report.note($sformatf("%0d mismatches of %s", field_errors[i], field_name[i]));
     if (first_error_cycle >= 0)
       report.note($sformatf("first mismatch at cycle %0d", first_error_cycle));
+    corner_finish();
     report.finish();
   end
 

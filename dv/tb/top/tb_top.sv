@@ -60,6 +60,7 @@ module tb_top;
 `include "tb_top_rx_tests.svh"
 `include "tb_top_e2e_tests.svh"
 `include "tb_top_line_tests.svh"
+`include "tb_top_corner_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tx_400g";
@@ -67,7 +68,8 @@ module tb_top;
     $display("tb_top %s: seed %0d", test_name, seed);
     watchdog_cycles = WATCHDOG_CYCLES;
     receive_test = test_name.len() > 3 &&
-        (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_");
+        (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_" ||
+         test_name.substr(0, 2) == "cn_");
     top_env = new(vif, seed, test_name);
     env = top_env.tx;
     rx_env = top_env.rx;
@@ -83,6 +85,8 @@ module tb_top;
 
     if (test_name.substr(0, 2) == "ln_") begin
       run_line_test(test_name);
+    end else if (test_name.substr(0, 2) == "cn_") begin
+      run_corner_test(test_name);
     end else if (receive_test) begin
       bit found;
       run_e2e_test(test_name, found);
