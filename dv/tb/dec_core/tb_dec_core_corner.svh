@@ -11,6 +11,8 @@
   int planned_slot0[int];
   int planned_deferred[$];
   int planned_residual[int];
+  int planned_applied;
+  bit slot0_in_catchup;
   bit check_unfit;
 
   // Block flags and counts at the core output
@@ -143,6 +145,7 @@
     for (int i = 1; i <= 3; i++)
       plan_steady_chain(config_value, CHANGE_EPOCH + i, 20 + CHAIN_SPAN * i);
     for (int block = 1; block <= config_value.out_frames; block++) planned_count[block] = 0;
+    slot0_in_catchup = 1;
   endfunction
 
   // Row with four errors, so that its own codeword fails and its columns flip back into it
@@ -300,12 +303,18 @@
     add_error(config_value, 8, 91, 607);
     add_error(config_value, 8, 91, ROW_W - 1);
     planned_residual = '{2: 0, 4: 0, 6: 0, 8: 0};
+
+    // Slot 0 of the next epoch corrects the five errors and undoes the three miscorrected bits
+    planned_slot0 = '{4: 8, 6: 8, 8: 4};
+    planned_applied = 2 * 11 + 4 + 3;
   endfunction
 
   // Pick a corner test by name
   function automatic bit corner_config(string name, ref test_config_t config_value,
                                        ref bit clean);
     check_unfit = 0;
+    slot0_in_catchup = 0;
+    planned_applied = -1;
     case (name)
       "shrink_fail_6-2": plan_shrink(config_value);
       "catchup_6-4": begin
@@ -393,13 +402,17 @@
       int found;
       found = -1;
       foreach (slot0_epoch[i]) if (slot0_epoch[i] == m) found = i;
-      report.check(found >= 0 && slot0_flips[found] == planned_slot0[m] && slot0_catchup[found],
-                   $sformatf(
-                   "epoch %0d: expected %0d slot-0 flips into the block behind the window in catch-up",
+      report.check(found >= 0 && slot0_flips[found] == planned_slot0[m] &&
+                       (slot0_catchup[found] || !slot0_in_catchup), $sformatf(
+                   "epoch %0d: expected %0d slot-0 flips into the block behind the window%s",
                    m,
-                   planned_slot0[m]
+                   planned_slot0[m],
+                   slot0_in_catchup ? " in catch-up" : ""
                    ));
     end
+    if (planned_applied >= 0)
+      report.check(model.applied_total == planned_applied, $sformatf(
+                   "the model applied %0d flips, planned %0d", model.applied_total, planned_applied));
 
     // Deferrals in the order planned
     if (planned_deferred.size() != 0) begin

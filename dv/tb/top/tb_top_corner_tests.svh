@@ -4,7 +4,7 @@
   localparam real HOLD_RATIO = 1.0e-2;
   localparam int OFFSET_REPORT_STEP = 128;
 
-  acf_align_model hold_aligner;
+  acf_align_model lock_aligner;
 
   // Lock and decode at offset 1,279, where the marker starts in the last bit of a word
   task automatic test_cn_marker_1279();
@@ -102,33 +102,80 @@
     env.report.check(value == 0, $sformatf("LOF_EVENTS %0d after the marker errors", value));
   endtask
 
-  // Lock from every offset of a range, each after a receive soft reset
+  // Step an aligner model of its own, with RX_SRST as the completed register writes set it
+  task automatic run_lock_aligner();
+    logic [31:0] ctrl;
+    int seen;
+    lock_aligner = new();
+    lock_aligner.configure(ALIGN_CFG_RESET);
+    ctrl = '0;
+    seen = 0;
+    forever begin
+      int cycle;
+      line_word_t pair;
+      bit primer;
+      @(negedge vif.clk);
+      cycle = vif.cycle - 1;
+      while (seen < env.log.apb.size() && env.log.apb[seen].cycle < cycle) begin
+        apb_access_t access;
+        access = env.log.apb[seen];
+        seen++;
+        if (access.write && !access.slverr && access.addr == REG_CTRL)
+          ctrl = merge_write(ctrl, access.data, access.strb, write_mask(REG_CTRL));
+      end
+      lock_aligner.step(cycle, line, ctrl[CTRL_RX_SRST], pair, primer);
+    end
+  endtask
+
+  // Lock from every offset of a range, each after a receive soft reset. A marker
+  // that reaches the aligner just after the release counts, so the sync cycle is
+  // taken from the aligner model rather than from the markers sent after the release.
   task automatic test_cn_lock_all_offsets();
     int first;
     int count;
     int slowest;
     int slowest_offset;
+    int early;
     if (!$value$plusargs("FIRST=%d", first)) first = 0;
     if (!$value$plusargs("COUNT=%d", count)) count = LINE_W;
     if (first < 0 || count < 1 || first + count > LINE_W) env.abort("offset range outside the word");
     watchdog_cycles = (count + 10) * 4 * FRAME_WORDS;
     env.report.note($sformatf("offsets %0d to %0d", first, first + count - 1));
+    fork
+      run_lock_aligner();
+    join_none
     start_link(first, 0.0);
     slowest = 0;
     slowest_offset = first;
+    early = 0;
     for (int offset = first + 1; offset < first + count; offset++) begin
       int release_cycle;
       int lock_cycle;
       int marker;
+      int syncs_before;
+      int model_sync;
       rx_reset(1'b1);
       channel.offset = offset;
       env.wait_cycles(line_random.below(FRAME_WORDS));
+      syncs_before = lock_aligner.sync_cycles.size();
       rx_reset(1'b0);
       release_cycle = last_access();
       wait_lock(6 * FRAME_WORDS, lock_cycle);
-      check_lock($sformatf("offset %0d", offset), release_cycle + 1, lock_cycle);
       marker = first_marker_from(release_cycle + 1);
-      if (lock_cycle >= 0 && lock_cycle - marker > slowest) begin
+
+      // Sync within four frames, and seen on STATUS once the model is in sync
+      model_sync = lock_aligner.sync_cycles.size() > syncs_before ?
+          int'(lock_aligner.sync_cycles[syncs_before]) : -1;
+      env.report.check(lock_cycle >= 0 && lock_cycle <= marker + LOCK_FRAMES * FRAME_WORDS,
+                       $sformatf(
+                       "offset %0d: lock seen at cycle %0d, first marker after the release at %0d",
+                       offset, lock_cycle, marker));
+      env.report.check(model_sync >= 0 && lock_cycle >= model_sync &&
+                       lock_cycle <= model_sync + STATE_DELAY, $sformatf(
+                       "offset %0d: lock seen at cycle %0d, the aligner model in sync at %0d",
+                       offset, lock_cycle, model_sync));
+      if (model_sync >= 0 && model_sync < marker + FRAME_WORDS) early++;
+      if (lock_cycle - marker > slowest) begin
         slowest = lock_cycle - marker;
         slowest_offset = offset;
       end
@@ -136,20 +183,8 @@
         $display("tb_top: offset %0d locked at cycle %0d", offset, lock_cycle);
     end
     env.report.note($sformatf(
-                    "%0d offsets locked, slowest %0d cycles after the first marker (offset %0d), %0d cycles in all",
-                    count, slowest, slowest_offset, vif.cycle));
-  endtask
-
-  // Step an aligner model of its own beside the receiver
-  task automatic run_hold_aligner();
-    hold_aligner = new();
-    hold_aligner.configure(ALIGN_CFG_RESET);
-    forever begin
-      line_word_t pair;
-      bit primer;
-      @(negedge vif.clk);
-      hold_aligner.step(vif.cycle - 1, line, env.ctrl[CTRL_RX_SRST], pair, primer);
-    end
+                    "%0d offsets locked, slowest %0d cycles after the first marker (offset %0d), %0d locks on a marker sent before the release, %0d cycles in all",
+                    count, slowest, slowest_offset, early, vif.cycle));
   endtask
 
   // Lock held for over 200 frames at an input error ratio of 1e-2
@@ -163,7 +198,7 @@
     logic [31:0] value;
     watchdog_cycles = (HOLD_FRAMES + 20) * FRAME_WORDS;
     fork
-      run_hold_aligner();
+      run_lock_aligner();
     join_none
     start_link(line_random.below(LINE_W), 0.0);
     env.apb.read(REG_LOF_EVENTS, value);
@@ -171,7 +206,7 @@
     // Poll STATUS through the noisy frames
     set_error_ratio(HOLD_RATIO);
     start = vif.cycle;
-    lof_before = hold_aligner.lof_events.size();
+    lof_before = lock_aligner.lof_events.size();
     env.report.note($sformatf("errors at %.0e from cycle %0d for %0d frames", HOLD_RATIO, start,
                               HOLD_FRAMES));
     polls_done = 0;
@@ -193,7 +228,7 @@
                               channel.errors, polls_done, out_of_frame));
     env.report.check(out_of_frame == 0, $sformatf(
                      "%0d STATUS polls out of frame at %.0e", out_of_frame, HOLD_RATIO));
-    env.report.check(hold_aligner.lof_events.size() == lof_before && hold_aligner.in_frame(),
+    env.report.check(lock_aligner.lof_events.size() == lof_before && lock_aligner.in_frame(),
                      "the aligner model lost the frame");
     env.apb.read(REG_LOF_EVENTS, value);
     env.report.check(value == 0, $sformatf("LOF_EVENTS %0d after the noisy frames", value));
