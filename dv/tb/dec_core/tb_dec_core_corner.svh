@@ -11,7 +11,7 @@
   int planned_slot0[int];
   int planned_deferred[$];
   int planned_residual[int];
-  int planned_applied;
+  int planned_applied = -1;
   bit slot0_in_catchup;
   bit check_unfit;
 
