@@ -19,4 +19,5 @@ dv/checkers/acf_syn_inv_chk.sv
 dv/tb/dec_core/acf_syn_inv_bind.sv
 dv/checkers/acf_syn_queue_chk.sv
 dv/tb/dec_core/acf_syn_queue_bind.sv
++incdir+dv/tb/dec_core
 dv/tb/dec_core/tb_dec_core.sv

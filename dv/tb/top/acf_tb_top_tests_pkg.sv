@@ -33,6 +33,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_line_tests.svh"
 `include "tb_top_gcl_tests.svh"
 `include "tb_top_mon_tests.svh"
+`include "tb_top_corner_tests.svh"
 
     function new(virtual acf_tb_if vif);
       this.vif = vif;
@@ -46,7 +47,8 @@ package acf_tb_top_tests_pkg;
       $display("tb_top %s: seed %0d", test_name, seed);
       receive_test = test_name.len() > 3 &&
           (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_" ||
-           test_name.substr(0, 2) == "gl_" || test_name.substr(0, 5) == "mn_rx_");
+           test_name.substr(0, 2) == "gl_" || test_name.substr(0, 2) == "cn_" ||
+           test_name.substr(0, 5) == "mn_rx_");
       top_env = new(vif, seed, test_name);
       env = top_env.tx;
       rx_env = top_env.rx;
@@ -67,6 +69,8 @@ package acf_tb_top_tests_pkg;
         run_gl_test(test_name);
       end else if (test_name.substr(0, 2) == "ln_") begin
         run_line_test(test_name);
+      end else if (test_name.substr(0, 2) == "cn_") begin
+        run_corner_test(test_name);
       end else if (receive_test) begin
         bit found;
         run_e2e_test(test_name, found);
