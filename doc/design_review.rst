@@ -6,8 +6,7 @@ The plan was reviewed before design work by reviewers who saw only the
 requirements and the plan. Each finding below has a concrete failing case,
 and the plan was changed for it. A second reading of the plan against the
 requirements added the cases marked SR. The last column names the test or run
-that would fail on the old plan. A test that does not exist yet is marked
-"not written", and its rule is already in the specification.
+that would fail on the old plan.
 
 .. list-table::
    :header-rows: 1
@@ -22,7 +21,7 @@ that would fail on the old plan. A test that does not exist yet is marked
      - A 16-bit burst along one row gives 16 column codewords one error each at the same row, so all their crossing updates aim at one queue. With a queue depth of 4, most lanes were deferred and 11 bits stayed wrong at W = 2.
      - Data corruption
      - Queue entries merge per target word, within an issue cycle and with entries already queued. Acceptance counts entries, and flip-map segment banks rotate with the row pair.
-     - Model only: ``rx_model_burst_16``, ``rx_model_burst_96`` and ``rx_model_burst_640`` correct every burst with no deferred lane for W = 2 to 6 when the bursts are in non-adjacent blocks. At W = 2 two bursts in adjacent blocks leave their crossing bit. At the RTL, ``dec_core_burst_16_w2`` and ``dec_core_burst_640_w6`` match the model in every cycle, and ``rx_burst_*`` end to end at W = 2 and 6
+     - Model only: ``rx_model_burst_16``, ``rx_model_burst_96`` and ``rx_model_burst_640`` correct every burst with no deferred lane for W = 2 to 6 when the bursts are in non-adjacent blocks. At W = 2 two bursts in adjacent blocks leave their crossing bit. At the RTL, ``dec_core_burst_16_w2`` and ``dec_core_burst_640_w6`` match the model in every cycle, ``dec_core_burst_16_adjacent_w2`` places bursts in adjacent blocks with and without a crossing and in separate blocks and leaves only the crossing bit, and ``rx_burst_*`` run end to end at W = 2 and 6
    * - DR-2
      - At W = 2 a slot-0 flip into row pair 0 of the outgoing block had its flip-map word read, but its write was pushed one cycle by the output read. The output saw the old word and no queued entry.
      - Data corruption
@@ -57,7 +56,7 @@ that would fail on the old plan. A test that does not exist yet is marked
      - A receive soft reset dropped m_gcc_tvalid in the middle of a transfer.
      - AXI4-Stream violation
      - A byte already offered on m_gcc stays valid until taken. Only rst_n clears it.
-     - ``deframer_gcc_srst`` at the deframer, with the handshake checker bound. At the top level, ``ln_tx_srst`` watches every port in every cycle through TX_SRST and its release. The RX_SRST and ``rst_n`` forms (``ln_rx_srst``, ``ln_rst_n``) fail for other reasons and are listed in the README
+     - ``deframer_gcc_srst`` at the deframer, with the handshake checker bound. At the top level, ``ln_tx_srst``, ``ln_rx_srst`` and ``ln_rst_n`` watch every port in every cycle through each reset and its release. The same watch found that a byte loaded on the edge that starts RX_SRST was offered in the first reset cycle, and ``deframer_gcc_srst`` now starts RX_SRST on such an edge with the sink always ready
    * - SR-1
      - A receiver that misses the three announcement frames, or locks while the far end already runs 2x200G, stays at 1x400G for good and sends every word to channel 0.
      - Data leaks between channels
@@ -72,17 +71,17 @@ that would fail on the old plan. A test that does not exist yet is marked
      - When W falls from 6 to 2, the four sets dropped at once are never the retiring set, so their blocks leave with no uncorrectable scan, no tuser and no count.
      - Errored frames not marked
      - Every dropped set is scanned before its memory is reused, and its flag stays with its block until the block is output.
-     - Not written: a 6 to 2 change with uncorrectable rows in the dropped blocks
+     - ``dec_core_shrink_fail_6-2``: W falls from 6 to 2 with error squares that the code cannot correct in the five dropped blocks, whose sets hold 4, 8, 12, 16 and 20 uncorrectable codewords. Each of those frames, and the next one with 12, is flagged with its own count, equal to the model in every cycle
    * - SR-4
      - During a catch-up a later slot flips a bit of a block whose set was already scanned and freed, and the crossing update lands in a memory about to be reused.
      - Data corruption
      - In every epoch B_(m-W) and every older block close once slot 0 has decided its flips, even when their output starts later.
-     - Not written: a 6 to 4 change with flips aimed at the block behind the retiring one
+     - ``dec_core_catchup_6-4``: after a 6 to 4 change, slot 0 of four epochs in catch-up makes 12 flips each into the block behind the retiring one. The output matches the model with no residual bit, and the invariant checker finds no write to a freed set
    * - SR-5
      - Lanes 0 and 1 of one issue cycle target word X of a full queue that does not hold X. Lane 0 is deferred, and lane 1 was accepted by merging into the entry that lane 0 never made.
      - Lost syndrome update
      - Acceptance counts, per queue, the distinct words not yet queued that this lane and every lower lane request, and accepts the lane only if they all fit.
-     - Model only: ``rx_model_accept``. The RTL comparison is not written
+     - ``rx_model_accept`` in the model. At the RTL, ``dec_core_accept_w2`` places six cases against the model in every cycle (three forward groups in one queue with a primer flip in the deferred lane, three backward groups in one syndrome queue, a rank-1 group deferred by occupancy at free = 1, a lane-pair flip-map group that appends one bit, a forward group deferred whole for its flip-map bank, and lanes 0 and 1 aiming at one word of a full flip-map queue), and DEFERRED is 1, 4, 4, 1, 2 and 2 in those cycles
 
 Review of the pipelined acceptance
 ==================================
@@ -131,8 +130,8 @@ the specification was changed for each before its RTL landed.
    * - AR-6
      - A flip of slot 0 into B_(a_m - 1) that is deferred is dropped in every later slot of the epoch, because its block has closed, so it is lost.
      - Residual error
-     - None in the rule. The specification states the loss. Deferral in slot 0 needs a full queue, which the model runs have not shown at the tested ratios.
-     - Not written: a directed case with a full flip-map bank in slot 0
+     - None in the rule. The specification states the loss. Deferral in slot 0 needs a full queue or a port limit, which the random model runs have not shown at the tested ratios.
+     - ``dec_core_accept_w2`` makes slot-0 deferrals into B_(a_m - 1) from a syndrome-queue port limit, a full syndrome queue and a full flip-map queue. The dropped flips leave 4, 4 and 2 bits wrong, in the RTL and the model alike
    * - AR-7
      - The deferred-lane output could be read as held between acceptance cycles, which would count one deferral many times.
      - Wrong counter

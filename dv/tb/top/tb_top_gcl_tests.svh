@@ -104,6 +104,7 @@
     logic [31:0] rx_cfg;
     logic [31:0] align_cfg;
     logic [31:0] ctrl;
+    logic [31:0] ctrl_next;
     int seen;
     rx_cfg = reset_value(REG_RX_CFG);
     align_cfg = ALIGN_CFG_RESET;
@@ -125,9 +126,17 @@
         if (access.addr == REG_CTRL)
           ctrl = merge_write(ctrl, access.data, access.strb, write_mask(REG_CTRL));
       end
+      // Look ahead at a CTRL write that completes in this cycle, as the predictor does
+      ctrl_next = ctrl;
+      for (int i = seen; i < env.log.apb.size() && env.log.apb[i].cycle == cycle; i++) begin
+        apb_access_t access;
+        access = env.log.apb[i];
+        if (access.write && !access.slverr && access.addr == REG_CTRL)
+          ctrl_next = merge_write(ctrl_next, access.data, access.strb, write_mask(REG_CTRL));
+      end
       if (own_predicting)
         rx_env.predictor.step(cycle, line, ctrl[CTRL_RX_SRST] || cycle < env.log.reset_release,
-                              rx_cfg, align_cfg);
+                              ctrl_next[CTRL_RX_SRST], rx_cfg, align_cfg);
     end
   endtask
 
@@ -989,7 +998,7 @@
     rx_env.check_counter("CORR_ONES", REG_CORR_ONES, rx_env.predictor.corr_ones);
     rx_env.check_counter("CORR_ZEROS", REG_CORR_ZEROS, rx_env.predictor.corr_zeros);
     rx_env.check_counter("UNCORR", REG_UNCORR, rx_env.predictor.uncorr);
-    rx_env.check_counter("RX_FRAMES", REG_RX_FRAMES, rx_env.predictor.frames_out, -FRAME_WORDS);
+    rx_env.check_counter("RX_FRAMES", REG_RX_FRAMES, rx_env.predictor.frames_out);
     rx_env.check_counter("LOF_EVENTS", REG_LOF_EVENTS, rx_env.predictor.aligner.lof_events);
     env.report.check(rx_env.predictor.uncorr_frames > 0 &&
                      rx_env.predictor.aligner.lof_events.size() > 0, $sformatf(
