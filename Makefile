@@ -27,7 +27,7 @@ RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test elab formal vectors mutants unit-synth synth clean
+.PHONY: all lint test coverage elab formal vectors mutants unit-synth synth clean
 
 all: lint elab test
 
@@ -41,6 +41,10 @@ lint:
 # Run the self-checking tests from the test list
 test:
 	BUILD_DIR=$(BUILD_DIR)/test JOBS=$(JOBS) dv/scripts/run_tests.sh
+
+# Merge the coverage that make test collected and check it against the limit
+coverage:
+	TEST_BUILD_DIR=$(BUILD_DIR)/test BUILD_DIR=$(BUILD_DIR)/coverage dv/scripts/run_coverage.sh
 
 # Read the whole design into Yosys and check its structure
 elab:

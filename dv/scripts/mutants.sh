@@ -140,7 +140,7 @@ path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 lines = open(path).read().split("\n")
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
-  if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 STOP_AT_FAIL=1 dv/scripts/run_tests.sh > run.log 2>&1); then
+  if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 STOP_AT_FAIL=1 COVERAGE=0 dv/scripts/run_tests.sh > run.log 2>&1); then
     echo "SURVIVED $id ($unit, $class) against $test in $((SECONDS - started)) s"
     return
   fi
@@ -205,7 +205,7 @@ run() {
   tests=$(printf '%s\n' "${selected[@]}" | cut -f8 | tr '|' '\n' | sort -u | paste -sd '|')
   echo "mutants: running the unmutated sources against $tests"
   make_copy "$build_dir/base"
-  if ! (cd "$build_dir/base" && BUILD_DIR=build TESTS="$tests" JOBS="$jobs" dv/scripts/run_tests.sh > run.log 2>&1); then
+  if ! (cd "$build_dir/base" && BUILD_DIR=build TESTS="$tests" JOBS="$jobs" COVERAGE=0 dv/scripts/run_tests.sh > run.log 2>&1); then
     grep -E '^run_tests: .*(FAILED|failed)' "$build_dir/base/run.log"
     echo "mutants: the unmutated sources fail their tests, see $build_dir/base/run.log"
     echo "mutants: 0 passed, ${#selected[@]} failed"

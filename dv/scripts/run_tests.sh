@@ -17,6 +17,15 @@ verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-ini
 
 mkdir -p "$build_dir/logs"
 
+# Count lines, branches and covergroup bins unless COVERAGE=0 (the mutants turn
+# it off). Toggle coverage is left out because it multiplies the build time.
+coverage=${COVERAGE:-1}
+if [[ "$coverage" != 0 ]]; then
+  verilator_flags+=(--coverage-line --coverage-user)
+  mkdir -p "$build_dir/coverage"
+  echo "run_tests: line and covergroup coverage on, data in $build_dir/coverage"
+fi
+
 # Keep one object per generated file. Verilator otherwise groups the files into
 # one per compile job, so a one-line change recompiles a whole group and the
 # largest group holds the build up.
@@ -96,8 +105,13 @@ run_one() {
   local log="$build_dir/logs/$name.log"
   local binary="$build_dir/tb_$bench/Vtb_$bench"
   local verdict=FAIL started=$SECONDS
+  local coverage_args=()
+  if [[ "$coverage" != 0 ]]; then
+    rm -f "$build_dir/coverage/$name.dat"
+    coverage_args=(+verilator+coverage+file+"$build_dir/coverage/$name.dat")
+  fi
   if [[ -x "$binary" ]]; then
-    timeout 900 "$binary" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+    timeout 900 "$binary" +verilator+rand+reset+2 "${coverage_args[@]}" "$@" > "$log" 2>&1
     local rc=$?
     if [[ $rc -eq 124 ]]; then
       echo "run_tests: wall-clock time-out after 900 s" >> "$log"
@@ -116,7 +130,7 @@ run_one() {
   fi
 }
 export -f run_one
-export build_dir
+export build_dir coverage
 
 run_parallel=$jobs
 [[ -n "${STOP_AT_FAIL:-}" ]] && run_parallel=1
