@@ -93,7 +93,7 @@ def main():
     for point in points:
         file = point.get("f", "")
         kind = point.get("t", "")
-        if kind == "covergroup" or point.get("page", "").startswith("v_covergroup") or kind == "user":
+        if kind == "covergroup":
             user_points.append(point)
             continue
         if not file.startswith(args.prefix):
@@ -163,24 +163,24 @@ def main():
                 for position in missed[file]:
                     report.write(f"  {position}\n")
 
-    # Report the covergroup bins
+    # Report the covergroup bins per coverpoint and cross
     failed = 0
+    groups = defaultdict(list)
+    for point in user_points:
+        if point.get("bin_type") in ("ignore", "illegal", "default"):
+            continue
+        group, _, item = point.get("h", "").replace("__vlAnonCG_", "").rpartition(".")
+        groups[(point.get("f", ""), group)].append((item, point["count"]))
     with open(args.bins, "w", encoding="utf-8") as report:
-        groups = defaultdict(list)
-        for point in user_points:
-            name = point.get("page", "") + " " + point.get("h", "")
-            groups[name.strip()].append(point)
         if not groups:
             print("coverage: no covergroup bin in the data")
             report.write("no covergroup bin in the data\n")
-        for name in sorted(groups):
-            bins = groups[name]
-            hit = sum(1 for point in bins if point["count"])
-            print(f"coverage: covergroup {name}: {hit} of {len(bins)} bins hit")
-            report.write(f"{name}: {hit} of {len(bins)} bins hit\n")
-            for point in bins:
-                if not point["count"]:
-                    report.write(f"  empty {point.get('o', '')}\n")
+        for (file, group), bins in sorted(groups.items()):
+            hit = sum(1 for _, count in bins if count)
+            print(f"coverage: {file} {group}: {hit} of {len(bins)} bins hit")
+            report.write(f"{file} {group}: {hit} of {len(bins)} bins hit\n")
+            for item, count in bins:
+                report.write(f"  {item} {count}\n")
 
     # Flag exclusions that match nothing, since the source has moved under them
     for entry in exclusions:
