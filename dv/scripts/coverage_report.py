@@ -80,6 +80,7 @@ def main():
     parser.add_argument("--rtl-data", required=True)
     parser.add_argument("--missed", required=True)
     parser.add_argument("--bins", required=True)
+    parser.add_argument("--sources", help="file list of the design, to name files without points")
     args = parser.parse_args()
 
     points = parse_points(args.data)
@@ -154,6 +155,14 @@ def main():
     branch_percent = percent(totals[2], totals[3])
     print(f"{'total':<{width}}  {totals[0]:>6}/{totals[1]:<6} {line_percent:6.1f}  "
           f"{totals[2]:>6}/{totals[3]:<6} {branch_percent:6.1f}")
+
+    # Name the design files that hold no point, such as packages and wiring
+    if args.sources:
+        with open(args.sources, encoding="utf-8") as listing:
+            sources = [text.strip() for text in listing if text.strip() and not text.startswith("-")]
+        empty = [file for file in sources if file not in files]
+        if empty:
+            print(f"coverage: {len(empty)} files of {args.sources} hold no line or branch point: {' '.join(empty)}")
 
     # Write the missed positions
     with open(args.missed, "w", encoding="utf-8") as report:

@@ -51,7 +51,8 @@ python3 dv/scripts/coverage_report.py \
   --limit "$limit" \
   --rtl-data "$build_dir/rtl.dat" \
   --missed "$build_dir/missed.txt" \
-  --bins "$build_dir/bins.txt" | tee "$build_dir/summary.txt"
+  --bins "$build_dir/bins.txt" \
+  --sources rtl/acf.f | tee "$build_dir/summary.txt"
 status=${PIPESTATUS[0]}
 
 # Annotate the RTL sources, marking every point hit fewer than once
