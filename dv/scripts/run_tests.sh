@@ -18,7 +18,7 @@ verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-ini
 mkdir -p "$build_dir/logs"
 
 # Count lines, branches and covergroup bins unless COVERAGE=0 (the mutants turn
-# it off). Toggle coverage is left out because it multiplies the build time.
+# it off). Toggle coverage is left out, since it adds a counter to every bit.
 coverage=${COVERAGE:-1}
 if [[ "$coverage" != 0 ]]; then
   verilator_flags+=(--coverage-line --coverage-user)

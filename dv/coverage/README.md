@@ -3,8 +3,8 @@
 `make test` builds every testbench with Verilator line and branch coverage
 (`--coverage-line`) and covergroup coverage (`--coverage-user`). Each test
 writes its own data file, `coverage/<test>.dat`, into the test build folder.
-Toggle coverage is not collected because it would multiply the build time of
-the top-level testbench.
+Toggle coverage is not collected, since it adds a counter to every bit of the
+wide datapaths.
 
 `make coverage` then merges the data files of the last test run and checks
 them. You must run `make test` first with the same `BUILD_DIR`. The target
@@ -63,3 +63,36 @@ Every exclusion must give a reason that holds for the design as it will be
 taped out, for example a default arm that no legal state reaches. Code that
 is reachable but not tested is never excluded, so a shortfall shows in the
 total.
+
+## Cost
+
+Coverage makes the top-level testbench larger and slower. The figures below
+were measured with `JOBS=2` and an empty compiler cache on a shared 8-core
+machine, so the build times carry the noise of its load (a load average of 11
+to 17 during the coverage build and 7 to 13 during the plain one).
+
+| Measure | Without coverage | With coverage |
+|---|---|---|
+| Generated C++ of `tb_top` | 140 MB in 204 files | 162 MB in 270 files |
+| Cold build of `tb_top` | 762 s (C++ compile 566 s) | 1,121 s (C++ compile 890 s) |
+| Rebuild of `tb_top` from a warm cache | | 104 s |
+| `tx_400g`, run alone | 4.7 s | 6.6 s |
+| `rx_ratio_2e-3_w2`, run alone | 6.7 s | 7.7 s |
+| `ln_err_1e-3`, run alone | 41.1 s | 45.2 s |
+
+Merging and checking the data of 68 tests takes under 2 s.
+
+Because the mutants build without coverage, their build of `tb_top` cannot
+reuse the objects of the test build from the compiler cache. It is a second
+cold build.
+
+## Known limits
+
+Verilator places line points only in procedural code and in conditional
+operators, so a continuous assignment without `?:` has no point and is not
+counted. Thirteen design files hold no point at all (packages, the ROM
+wrappers, the clock-gate wrapper and the wiring of `acf_dec_core`,
+`acf_window_mem` and `acf_top`), and the report names them.
+
+A test that stops on `$fatal` writes no data, so a failing test adds nothing
+to the total.
