@@ -110,6 +110,7 @@ def main():
             key = (line, int(point.get("n", "0")), point.get("o", ""))
             branch_hits[file][key] = branch_hits[file].get(key, 0) + point["count"]
 
+    # Keep the RTL points for the annotated sources
     with open(args.rtl_data, "w", encoding="utf-8") as rtl_data:
         rtl_data.write("# SystemC::Coverage-3\n")
         rtl_data.writelines(rtl_records)
