@@ -16,10 +16,16 @@ SYN_UNITS := acf_fm_bank acf_dec_lane acf_set_mem acf_syn_queue \
   acf_frame_aligner acf_syn_gen acf_rx_deframer acf_client_rx \
   acf_iter_sched acf_lane_read_mux acf_gen_buffer acf_retire_scan \
   acf_out_seq acf_block_table acf_delay_line acf_out_merge \
+  acf_accept_syn_mux acf_accept_fm_mux acf_accept_word_mask acf_accept_fm_port \
   acf_accept acf_accept_group acf_accept_rank
 SYN_NETLISTS := $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
 SYN_TIMING := $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/sta.log)
 SYN_PARAMS_acf_dec_lane := TAG_W=6
+
+# Port selections that a unit instantiates hundreds of times are mapped once and kept as boxes
+SYN_BOXES_acf_accept_rank := acf_accept_syn_mux acf_accept_fm_mux
+SYN_BOXES_acf_accept := acf_accept_word_mask acf_accept_fm_port
+syn_boxes = $(foreach box,$(SYN_BOXES_$(1)),$(SYN_DIR)/$(box)/$(box)_syn.v)
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
@@ -76,12 +82,16 @@ synth: $(SYN_TIMING)
 $(SYN_DIR)/%_syn.v: $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl
 	@mkdir -p $(@D)
 	$(SYN_ENV) UNIT=$(*F) UNIT_SYN_DIR=$(@D) UNIT_PARAMS="$(SYN_PARAMS_$(*F))" \
-	  yosys -q -l $(@D)/synth.log -c syn/unit_synth.tcl
+	  UNIT_BOXES="$(call syn_boxes,$(*F))" yosys -q -l $(@D)/synth.log -c syn/unit_synth.tcl
+
+$(SYN_DIR)/acf_accept_rank/acf_accept_rank_syn.v: $(call syn_boxes,acf_accept_rank)
+$(SYN_DIR)/acf_accept/acf_accept_syn.v: $(call syn_boxes,acf_accept)
 
 # Time one unit on its own
 .SECONDEXPANSION:
 $(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl
-	$(SYN_ENV) UNIT=$* UNIT_SYN_DIR=$(@D) sta -no_splash -exit syn/unit_sta.tcl > $@
+	$(SYN_ENV) UNIT=$* UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(call syn_boxes,$*)" \
+	  sta -no_splash -exit syn/unit_sta.tcl > $@
 	@grep "^unit_sta:" $@
 
 clean:

@@ -77,8 +77,9 @@ if {[info exists ::env(UNIT_BOXES)]} {
   }
 }
 
+# Leave the mapping to the Liberty run of ABC below, since a generic run first doubles the ABC time
 hierarchy -top $unit
-synth -top $unit -flatten -nordff
+synth -top $unit -flatten -nordff -noabc
 
 # Name every flop after the register it holds, before mapping hides it behind an inverter
 yosys rename -wire -suffix _reg {t:$_*DFF*}

@@ -30,6 +30,8 @@ module acf_accept
   logic [LANE_PAIRS-1:0][FM_COLS-1:0] word_any;
   logic [LANE_PAIRS-1:0][FM_COLS-1:0][FM_SEG_W-1:0] word_mask;
   logic [1:0][FM_CHUNK_W-1:0] chunk;
+  logic [LANE_PAIRS-1:0][FM_COLS-1:0][2*MAX_FLIPS-1:0] word_passed;
+  logic [REQS-1:0][FM_SEG_BIT_W-1:0] flip_bit;
 
   assign valid = rank_accept_valid_q2;
 
@@ -123,26 +125,36 @@ module acf_accept
     end
   end
 
+  // Mark the accepted forward flips of each column
+  always_comb begin
+    for (int pair = 0; pair < LANE_PAIRS; pair++) begin
+      for (int col = 0; col < FM_COLS; col++) begin
+        for (int slot = 0; slot < 2 * MAX_FLIPS; slot++) begin
+          int unsigned index;
+          index = 2 * pair * MAX_FLIPS + slot;
+          word_passed[pair][col][slot] = accept_flip[index] && rank_accept_flip_q2[index].forward
+              && rank_accept_flip_q2[index].fm_col == FM_COL_W'(col);
+        end
+      end
+    end
+  end
+
+  // Split out the bit positions of the forward flips
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      flip_bit[index] = rank_accept_flip_q2[index].fm_bit;
+    end
+  end
+
   // Build the forward words from the accepted flips
   for (genvar pair = 0; pair < LANE_PAIRS; pair++) begin : g_word_pair
     for (genvar col = 0; col < FM_COLS; col++) begin : g_word_col
-      always_comb begin
-        word_any[pair][col]  = 1'b0;
-        word_mask[pair][col] = '0;
-        for (int slot = 0; slot < 2 * MAX_FLIPS; slot++) begin
-          int unsigned index;
-          logic passed;
-          index = 2 * pair * MAX_FLIPS + slot;
-          passed = accept_flip[index] && rank_accept_flip_q2[index].forward
-              && rank_accept_flip_q2[index].fm_col == FM_COL_W'(col);
-          word_any[pair][col] = word_any[pair][col] | passed;
-          for (int position = 0; position < FM_SEG_W; position++) begin
-            if (passed && rank_accept_flip_q2[index].fm_bit == FM_SEG_BIT_W'(position)) begin
-              word_mask[pair][col][position] = 1'b1;
-            end
-          end
-        end
-      end
+      acf_accept_word_mask u_word_mask (
+          .passed   (word_passed[pair][col]),
+          .bit_index(flip_bit[2*pair*MAX_FLIPS+:2*MAX_FLIPS]),
+          .word_any (word_any[pair][col]),
+          .word_mask(word_mask[pair][col])
+      );
     end
   end
 
@@ -156,23 +168,16 @@ module acf_accept
       localparam int unsigned PAIR = (bank / FM_COLS) % LANE_PAIRS;
       localparam int unsigned COL = bank % FM_COLS;
 
-      fm_group_t group;
-      assign group = rank_accept_fm_q2[bank][rank];
-
-      always_comb begin
-        upd_window_fm_port[bank][rank].merge = fm_merge[bank][rank];
-        upd_window_fm_port[bank][rank].addr  = group.addr;
-        if (group.forward) begin
-          upd_window_fm_port[bank][rank].valid = valid && group.valid && word_any[PAIR][COL];
-          upd_window_fm_port[bank][rank].mask  = word_mask[PAIR][COL];
-        end else begin
-          upd_window_fm_port[bank][rank].valid = valid && group.valid && accept_flip[group.lead];
-          for (int position = 0; position < FM_SEG_W; position++) begin
-            upd_window_fm_port[bank][rank].mask[position] = group.lanes[position%LANES]
-                && chunk[group.odd_row] == FM_CHUNK_W'(position / LANES);
-          end
-        end
-      end
+      acf_accept_fm_port u_fm_port (
+          .valid        (valid),
+          .merge        (fm_merge[bank][rank]),
+          .group        (rank_accept_fm_q2[bank][rank]),
+          .lead_accepted(accept_flip[rank_accept_fm_q2[bank][rank].lead]),
+          .word_any     (word_any[PAIR][COL]),
+          .word_mask    (word_mask[PAIR][COL]),
+          .chunk        (chunk),
+          .port         (upd_window_fm_port[bank][rank])
+      );
     end
   end
 

@@ -40,6 +40,14 @@ module acf_accept_rank
   syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_group;
   syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_value;
   fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_group;
+  logic [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0][REQS-1:0] syn_pick;
+  logic [FM_BANKS-1:0][FM_NEW_MAX-1:0][REQS-1:0] fm_pick;
+  logic [FM_BANKS-1:0][FM_NEW_MAX-1:0] word_pick;
+  logic [REQS-1:0] flip_leader;
+  logic [REQS-1:0][SET_BANK_WORD_W-1:0] flip_syn_word;
+  syn_t [REQS-1:0] flip_value;
+  logic [REQS-1:0][FM_ADDR_W-1:0] flip_fm_addr;
+  logic [REQS-1:0] flip_odd_row;
 
   // Add two counts that saturate at RANK_OVER
   function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] left,
@@ -181,57 +189,75 @@ module acf_accept_rank
     end
   end
 
-  // Route the syndrome groups to their queue ports
-  for (genvar queue = 0; queue < SYN_QUEUES; queue++) begin : g_syn_route
-    for (genvar port = 0; port < SYN_NEW_MAX; port++) begin : g_port
-      always_comb begin
-        syn_group[queue][port] = '0;
-        syn_value[queue][port] = '0;
+  // Pick the leader of each syndrome queue port
+  always_comb begin
+    for (int queue = 0; queue < SYN_QUEUES; queue++) begin
+      for (int port = 0; port < SYN_NEW_MAX; port++) begin
         for (int index = 0; index < REQS; index++) begin
-          if (flip[index].leader && flip[index].syn_queue == SYN_QUEUE_W'(queue)
-              && leader_syn_rank[index] == RANK_W'(port)) begin
-            syn_group[queue][port].valid = 1'b1;
-            syn_group[queue][port].lead  = syn_group[queue][port].lead | FLIP_IDX_W'(index);
-            syn_group[queue][port].word  = syn_group[queue][port].word | flip[index].syn_word;
-            syn_value[queue][port]       = syn_value[queue][port] | flip[index].value;
-          end
+          syn_pick[queue][port][index] = flip[index].leader
+              && flip[index].syn_queue == SYN_QUEUE_W'(queue)
+              && leader_syn_rank[index] == RANK_W'(port);
         end
       end
     end
   end
 
-  // Route the flip-map groups to their queue ports
+  // Pick the backward flips and the forward word of each flip-map queue port
   for (genvar row = 0; row < FM_ROWS; row++) begin : g_fm_row
     for (genvar col = 0; col < FM_COLS; col++) begin : g_fm_col
       for (genvar port = 0; port < FM_NEW_MAX; port++) begin : g_port
         localparam int unsigned BANK = row * FM_COLS + col;
 
         always_comb begin
-          logic word_here;
-          word_here = (row / LANE_PAIRS == int'(parity)) && word_valid[row%LANE_PAIRS][col]
-              && word_rank[row%LANE_PAIRS][col] == RANK_W'(port);
-          fm_group[BANK][port] = '0;
           for (int index = 0; index < REQS; index++) begin
-            if (flip[index].eligible && flip[index].backward
+            fm_pick[BANK][port][index] = flip[index].eligible && flip[index].backward
                 && flip[index].fm_row == FM_ROW_W'(row) && flip[index].fm_col == FM_COL_W'(col)
-                && fm_rank[index] == RANK_W'(port)) begin
-              fm_group[BANK][port].lanes[flip_lane(index)] = 1'b1;
-              if (flip[index].leader) begin
-                fm_group[BANK][port].valid   = 1'b1;
-                fm_group[BANK][port].lead    = fm_group[BANK][port].lead | FLIP_IDX_W'(index);
-                fm_group[BANK][port].addr    = fm_group[BANK][port].addr | flip[index].fm_addr;
-                fm_group[BANK][port].odd_row = fm_group[BANK][port].odd_row
-                    | flip[index].odd_row;
-              end
-            end
+                && fm_rank[index] == RANK_W'(port);
           end
-          if (word_here) begin
-            fm_group[BANK][port].valid   = 1'b1;
-            fm_group[BANK][port].forward = 1'b1;
-            fm_group[BANK][port].addr    = group_rank_forward_addr_q1;
-          end
+          word_pick[BANK][port] = (row / LANE_PAIRS == int'(parity))
+              && word_valid[row%LANE_PAIRS][col]
+              && word_rank[row%LANE_PAIRS][col] == RANK_W'(port);
         end
       end
+    end
+  end
+
+  // Split out the fields that the port selections carry
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      flip_leader[index]   = flip[index].leader;
+      flip_syn_word[index] = flip[index].syn_word;
+      flip_value[index]    = flip[index].value;
+      flip_fm_addr[index]  = flip[index].fm_addr;
+      flip_odd_row[index]  = flip[index].odd_row;
+    end
+  end
+
+  // Route the syndrome groups to their queue ports
+  for (genvar queue = 0; queue < SYN_QUEUES; queue++) begin : g_syn_route
+    for (genvar port = 0; port < SYN_NEW_MAX; port++) begin : g_port
+      acf_accept_syn_mux u_syn_mux (
+          .pick       (syn_pick[queue][port]),
+          .word       (flip_syn_word),
+          .value      (flip_value),
+          .group      (syn_group[queue][port]),
+          .group_value(syn_value[queue][port])
+      );
+    end
+  end
+
+  // Route the flip-map groups to their queue ports
+  for (genvar bank = 0; bank < FM_BANKS; bank++) begin : g_fm_route
+    for (genvar port = 0; port < FM_NEW_MAX; port++) begin : g_port
+      acf_accept_fm_mux u_fm_mux (
+          .pick        (fm_pick[bank][port]),
+          .leader      (flip_leader),
+          .addr        (flip_fm_addr),
+          .odd_row     (flip_odd_row),
+          .word_pick   (word_pick[bank][port]),
+          .forward_addr(group_rank_forward_addr_q1),
+          .group       (fm_group[bank][port])
+      );
     end
   end
 
