@@ -11,20 +11,21 @@ UNIT_LIST ?= rtl/core/acf_dec_lane.f
 
 # Units that make synth maps on their own, once for all their instances
 SYN_DIR := $(BUILD_DIR)/synth
-SYN_UNITS := acf_fm_bank acf_dec_lane acf_set_mem acf_syn_queue \
+SYN_UNITS := acf_accept_syn_mux acf_accept_fm_mux acf_accept_word_mask acf_accept_fm_port \
+  acf_accept_rank acf_accept acf_frame_aligner acf_accept_group \
+  acf_fm_bank acf_dec_lane acf_set_mem acf_syn_queue \
   acf_ctl acf_client_tx acf_tx_framer acf_stc_encoder acf_line_stage \
-  acf_frame_aligner acf_syn_gen acf_rx_deframer acf_client_rx \
+  acf_syn_gen acf_rx_deframer acf_client_rx \
   acf_iter_sched acf_lane_read_mux acf_gen_buffer acf_retire_scan \
-  acf_out_seq acf_block_table acf_delay_line acf_out_merge \
-  acf_accept_syn_mux acf_accept_fm_mux acf_accept_word_mask acf_accept_fm_port \
-  acf_accept acf_accept_group acf_accept_rank
+  acf_out_seq acf_block_table acf_delay_line acf_out_merge acf_flip_map
 SYN_NETLISTS := $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
 SYN_TIMING := $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/sta.log)
 SYN_PARAMS_acf_dec_lane := TAG_W=6
 
-# Port selections that a unit instantiates hundreds of times are mapped once and kept as boxes
+# Units that instantiate a small block many times keep it as a box mapped once
 SYN_BOXES_acf_accept_rank := acf_accept_syn_mux acf_accept_fm_mux
 SYN_BOXES_acf_accept := acf_accept_word_mask acf_accept_fm_port
+SYN_BOXES_acf_flip_map := acf_fm_bank
 syn_boxes = $(foreach box,$(SYN_BOXES_$(1)),$(SYN_DIR)/$(box)/$(box)_syn.v)
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
@@ -86,6 +87,7 @@ $(SYN_DIR)/%_syn.v: $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl
 
 $(SYN_DIR)/acf_accept_rank/acf_accept_rank_syn.v: $(call syn_boxes,acf_accept_rank)
 $(SYN_DIR)/acf_accept/acf_accept_syn.v: $(call syn_boxes,acf_accept)
+$(SYN_DIR)/acf_flip_map/acf_flip_map_syn.v: $(call syn_boxes,acf_flip_map)
 
 # Time one unit on its own
 .SECONDEXPANSION:
