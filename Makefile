@@ -64,10 +64,12 @@ mutants:
 	BUILD_DIR=$(BUILD_DIR)/mutants JOBS=$(JOBS) dv/scripts/mutants.sh run
 
 # Synthesize one unit for ASAP7 and time it before placement
-unit-synth:
+unit-synth: $(call syn_boxes,$(UNIT))
 	@mkdir -p $(BUILD_DIR)/syn/$(UNIT)
-	UNIT=$(UNIT) UNIT_LIST=$(UNIT_LIST) yosys -q -l $(BUILD_DIR)/syn/$(UNIT)/synth.log -c syn/unit_synth.tcl
-	UNIT=$(UNIT) sta -no_splash -exit syn/unit_sta.tcl | tee $(BUILD_DIR)/syn/$(UNIT)/sta.log
+	UNIT=$(UNIT) UNIT_LIST=$(UNIT_LIST) UNIT_BOXES="$(call syn_boxes,$(UNIT))" \
+	  yosys -q -l $(BUILD_DIR)/syn/$(UNIT)/synth.log -c syn/unit_synth.tcl
+	UNIT=$(UNIT) UNIT_BOXES="$(call syn_boxes,$(UNIT))" \
+	  sta -no_splash -exit syn/unit_sta.tcl | tee $(BUILD_DIR)/syn/$(UNIT)/sta.log
 
 # Synthesize the whole design for ASAP7 with its RAM macros and time it at the top
 synth: $(SYN_TIMING)
