@@ -7,7 +7,10 @@ module acf_accept_fm_port
 (
     input  logic                                     valid,
     input  logic                                     merge,
+    // The lead flip is looked up by the acceptance cycle
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fm_group_t                                group,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     lead_accepted,
     input  logic                                     word_any,
     input  logic      [FM_SEG_W-1:0]                 word_mask,
