@@ -47,7 +47,11 @@ if {[info exists ::env(UNIT_PARAMS)]} {
 # Keep the units synthesized on their own as black boxes
 if {[info exists ::env(UNIT_BOXES)]} {
   foreach netlist $::env(UNIT_BOXES) {
-    read_verilog -lib $netlist
+    # Read only the ports of a box, because the netlists run to hundreds of
+    # megabytes and only their ports are needed here
+    set stub $out_dir/[file rootname [file tail $netlist]]_ports.v
+    exec awk {/^module /{header = 1} header {print; if (/\);$/) header = 0; next} /^  (input|output|inout) /{print} /^endmodule/{print}} $netlist > $stub
+    read_verilog -lib $stub
     lappend slang_args --blackboxed-module [string map {_syn.v ""} [file tail $netlist]]
   }
 }
