@@ -10,6 +10,7 @@ package acf_tb_top_tests_pkg;
   import acf_tb_pkg::*;
   import acf_tb_rx_pkg::*;
   import acf_tb_top_pkg::*;
+  import acf_tb_reset_pkg::*;
 
   import "DPI-C" function int acf_regs_lookup(input string name, output int unsigned value);
 
@@ -31,6 +32,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_rx_tests.svh"
 `include "tb_top_e2e_tests.svh"
 `include "tb_top_line_tests.svh"
+`include "tb_top_reset_tests.svh"
 
     function new(virtual acf_tb_if vif);
       this.vif = vif;
@@ -43,7 +45,8 @@ package acf_tb_top_tests_pkg;
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
       $display("tb_top %s: seed %0d", test_name, seed);
       receive_test = test_name.len() > 3 &&
-          (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_");
+          (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_" ||
+           test_name.substr(0, 2) == "rs_");
       top_env = new(vif, seed, test_name);
       env = top_env.tx;
       rx_env = top_env.rx;
@@ -59,6 +62,8 @@ package acf_tb_top_tests_pkg;
 
       if (test_name.substr(0, 2) == "ln_") begin
         run_line_test(test_name);
+      end else if (test_name.substr(0, 2) == "rs_") begin
+        run_reset_test(test_name);
       end else if (receive_test) begin
         bit found;
         run_e2e_test(test_name, found);

@@ -14,6 +14,7 @@ dv/tb/top/acf_tb_if.sv
 dv/tb/top/acf_tb_pkg.sv
 dv/tb/top/acf_tb_rx_pkg.sv
 dv/tb/top/acf_tb_top_pkg.sv
+dv/tb/top/acf_tb_reset_pkg.sv
 dv/tb/top/acf_tb_top_tests_pkg.sv
 dv/tb/top/tb_top.sv
 dv/tb/ctl/acf_regs_dpi.c
