@@ -24,8 +24,8 @@ package acf_tb_reset_pkg;
 
   // One reset placed in a mode change under way
   class acf_tb_reset_scenario;
-    rand reset_kind_e kind;
-    rand mode_change_e change;
+    rand int kind;
+    rand int change;
     rand int start_w;
     rand int next_w;
     rand int next_chan;
@@ -38,21 +38,22 @@ package acf_tb_reset_pkg;
     rand logic [31:0] mask_value;
     int step;
 
+    // Keep kind and change as int, because the solver of Verilator 5.052 returns enum
+    // values outside the type and ignores implications that compare them
+    constraint c_kind {
+      kind inside {RESET_BLOCK, RESET_TRANSMIT, RESET_RECEIVE};
+      change inside {CHANGE_WINDOW, CHANGE_CHAN, CHANGE_BYPASS};
+    }
+
+    // Draw every change field and let the step use those of its change, which keeps
+    // the choice of change uniform under the solver
     constraint c_window {
-      start_w inside {[W_MIN : W_MAX]};
+      start_w inside {[W_MIN + 1 : W_MAX]};
       next_w inside {[W_MIN : W_MAX]};
-      (change == CHANGE_WINDOW) -> (start_w >= W_MIN + 1 && next_w < start_w);
-      (change != CHANGE_WINDOW) -> next_w == start_w;
+      next_w < start_w;
     }
-    constraint c_chan {
-      next_chan inside {[0 : 2]};
-      (change == CHANGE_CHAN) -> next_chan != 0;
-      (change != CHANGE_CHAN) -> next_chan == 0;
-    }
-    constraint c_bypass {
-      (change == CHANGE_BYPASS) -> (tx_bypass || rx_bypass);
-      (change != CHANGE_BYPASS) -> (!tx_bypass && !rx_bypass);
-    }
+    constraint c_chan {next_chan inside {[1 : 2]};}
+    constraint c_bypass {tx_bypass || rx_bypass;}
     constraint c_place {
       reset_frame inside {[0 : 2]};
       phase inside {[0 : FRAME_WORDS - 1]};
@@ -68,8 +69,8 @@ package acf_tb_reset_pkg;
     }
 
     covergroup reset_cg;
-      coverpoint kind;
-      coverpoint change;
+      coverpoint kind {bins kind[] = {[0 : 2]};}
+      coverpoint change {bins change[] = {[0 : 2]};}
       coverpoint reset_frame {bins frame[] = {[0 : 2]};}
       coverpoint phase {
         bins head = {[0 : 15]}; bins early = {[16 : 159]}; bins late = {[160 : FRAME_WORDS - 1]};
@@ -91,11 +92,27 @@ package acf_tb_reset_pkg;
       reset_cg.sample();
     endfunction
 
+    function string kind_name();
+      reset_kind_e value;
+      value = reset_kind_e'(kind);
+      return value.name();
+    endfunction
+
+    function string change_name();
+      mode_change_e value;
+      value = mode_change_e'(change);
+      return value.name();
+    endfunction
+
     function string describe();
-      return $sformatf(
-          "reset step %0d: %s for %0d cycles at phase %0d of frame %0d of %s, W %0d to %0d, chan %0d, TX bypass %0d, RX bypass %0d",
-          step, kind.name(), length, phase, reset_frame, change.name(), start_w, next_w,
-          next_chan, tx_bypass, rx_bypass);
+      string what;
+      case (change)
+        CHANGE_WINDOW: what = $sformatf("W %0d to %0d", start_w, next_w);
+        CHANGE_CHAN: what = $sformatf("W %0d, channelization 0 to %0d", start_w, next_chan);
+        default: what = $sformatf("W %0d, TX bypass %0d, RX bypass %0d", start_w, tx_bypass, rx_bypass);
+      endcase
+      return $sformatf("reset step %0d: %s for %0d cycles at phase %0d of frame %0d of %s, %s",
+                       step, kind_name(), length, phase, reset_frame, change_name(), what);
     endfunction
   endclass
 

@@ -114,7 +114,7 @@
       default: forced_kind = -1;
     endcase
     if (reset_step.randomize() with {
-          forced_kind < 0 || int'(kind) == forced_kind;
+          forced_kind < 0 || kind == forced_kind;
         } == 0)
       env.abort("reset scenario constraints failed");
     env.report.note(reset_step.describe());
@@ -143,7 +143,7 @@
         env.apb.write(reg_rx_cfg, {28'h0, reset_step.rx_bypass, 3'(reset_step.start_w)});
       end
     endcase
-    env.report.note($sformatf("cycle %0d: %s started", last_access(), reset_step.change.name()));
+    env.report.note($sformatf("cycle %0d: %s started", last_access(), reset_step.change_name()));
   endtask
 
   // Block reset with a held APB write, then a read and the transmit ports at once
@@ -176,7 +176,7 @@
     // Registers and counters restart
     flush_gcc_expectations(1'b0);
     env.ctrl = '0;
-    set_dests(CHAN_1X400);
+    set_dests(int'(CHAN_1X400));
     mark = irq_mark_now();
     rx_env.check_counters();
     rx_env.counter_reads.delete();
@@ -202,7 +202,7 @@
     int chan;
     logic [31:0] status;
     reset_access_t accesses[$];
-    chan = reset_step.change == CHANGE_CHAN ? reset_step.next_chan : CHAN_1X400;
+    chan = reset_step.change == CHANGE_CHAN ? reset_step.next_chan : int'(CHAN_1X400);
 
     // Set TX_SRST so that the write completes in the chosen cycle
     wait_until_cycle(target - 2);
