@@ -303,7 +303,7 @@
     int change_frame;
     int target;
     irq_mark_t mark;
-    watchdog_cycles = 70 * FRAME_WORDS;
+    watchdog_cycles = 90 * FRAME_WORDS;
     reset_step = new(seed * 11 + 5);
     draw_reset_step(name);
     start_line_run(rx_env.scenario, reset_step.start_w, 32'h0, 32'd100);
@@ -342,6 +342,13 @@
     // Relock, deliver and compare with the model
     wait_model_lock(locks, 12 * FRAME_WORDS);
     wait_output_frames(4, 16 * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+
+    // Let the BEI of the last uncorrectable frames come back round the loop while the model
+    // still predicts, because the receiver raises its interrupt after the model stops
+    set_error_ratio(0.0);
+    wait_output_frames(W_MAX + 4, (2 * W_MAX + 8) * FRAME_WORDS);
     wait_output_phase(150);
     rx_env.read_counters();
     finish_line_run(mark);
