@@ -250,11 +250,10 @@
     logic [31:0] status;
     reset_access_t accesses[$];
 
-    // Stop the GCC sink one frame ahead, so that a byte waits on m_gcc without a FIFO overflow
-    if (reset_step.hold_gcc) begin
-      wait_until_cycle(target - 2 - FRAME_WORDS);
-      env.gcc_sink.ready_percent = 0;
-    end
+    // Stop the GCC sink one frame ahead, so that a byte waits on m_gcc without a FIFO overflow,
+    // or else take every byte, so that one may be taken in the cycle of the CTRL write
+    wait_until_cycle(target - 2 - FRAME_WORDS);
+    env.gcc_sink.ready_percent = reset_step.hold_gcc ? 0 : 100;
 
     // Set RX_SRST so that the write completes in the chosen cycle
     wait_until_cycle(target - 2);
