@@ -15,7 +15,7 @@ package acf_tb_reset_pkg;
 
   typedef enum int {
     CHANGE_WINDOW = 0,
-    CHANGE_CHAN = 1,
+    CHANGE_CHAN   = 1,
     CHANGE_BYPASS = 2
   } mode_change_e;
 
@@ -109,10 +109,19 @@ package acf_tb_reset_pkg;
       case (change)
         CHANGE_WINDOW: what = $sformatf("W %0d to %0d", start_w, next_w);
         CHANGE_CHAN: what = $sformatf("W %0d, channelization 0 to %0d", start_w, next_chan);
-        default: what = $sformatf("W %0d, TX bypass %0d, RX bypass %0d", start_w, tx_bypass, rx_bypass);
+        default:
+        what = $sformatf("W %0d, TX bypass %0d, RX bypass %0d", start_w, tx_bypass, rx_bypass);
       endcase
-      return $sformatf("reset step %0d: %s for %0d cycles at phase %0d of frame %0d of %s, %s",
-                       step, kind_name(), length, phase, reset_frame, change_name(), what);
+      return $sformatf(
+          "reset step %0d: %s for %0d cycles at phase %0d of frame %0d of %s, %s",
+          step,
+          kind_name(),
+          length,
+          phase,
+          reset_frame,
+          change_name(),
+          what
+      );
     endfunction
   endclass
 

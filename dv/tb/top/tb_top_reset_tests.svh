@@ -265,7 +265,8 @@
     run_accesses(accesses);
     set_cycle = access_cycles[0];
     held = vif.m_gcc_tvalid === 1'b1;
-    env.report.note($sformatf("RX_SRST set in cycle %0d, m_gcc byte held %0d", set_cycle, held));
+    env.report.note($sformatf("RX_SRST set in cycle %0d, m_gcc byte held %0d, byte taken in that cycle %0d",
+                              set_cycle, held, taken_in(set_cycle)));
     if (reset_step.hold_gcc)
       env.report.check(held, $sformatf("cycle %0d: no byte on m_gcc to hold across RX_SRST",
                                        set_cycle));
