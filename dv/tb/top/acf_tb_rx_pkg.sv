@@ -551,6 +551,7 @@ package acf_tb_rx_pkg;
       in.srst = srst;
       in.w = w_of(rx_shadow);
       in.bypass = rx_shadow[3];
+      model.deframer.expect_bypass = rx_shadow[3];
 
       frames_before = model.deframer.frames.size();
       clients_before = model.deframer.clients.size();

@@ -12,6 +12,7 @@ package acf_tb_top_tests_pkg;
   import acf_tb_top_pkg::*;
   import acf_tb_gcl_pkg::*;
   import acf_tb_mon_pkg::*;
+  import acf_tb_reset_pkg::*;
 
   // Keep the tests in a class, because Verilator inlines module tasks into one
   // coroutine of the initial block, which the C++ compiler takes over 20 minutes on
@@ -34,6 +35,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_gcl_tests.svh"
 `include "tb_top_mon_tests.svh"
 `include "tb_top_corner_tests.svh"
+`include "tb_top_reset_tests.svh"
 
     function new(virtual acf_tb_if vif);
       this.vif = vif;
@@ -48,7 +50,7 @@ package acf_tb_top_tests_pkg;
       receive_test = test_name.len() > 3 &&
           (test_name.substr(0, 2) == "rx_" || test_name.substr(0, 2) == "ln_" ||
            test_name.substr(0, 2) == "gl_" || test_name.substr(0, 2) == "cn_" ||
-           test_name.substr(0, 5) == "mn_rx_");
+           test_name.substr(0, 5) == "mn_rx_" || test_name.substr(0, 2) == "rs_");
       top_env = new(vif, seed, test_name);
       env = top_env.tx;
       rx_env = top_env.rx;
@@ -71,6 +73,8 @@ package acf_tb_top_tests_pkg;
         run_line_test(test_name);
       end else if (test_name.substr(0, 2) == "cn_") begin
         run_corner_test(test_name);
+      end else if (test_name.substr(0, 2) == "rs_") begin
+        run_reset_test(test_name);
       end else if (receive_test) begin
         bit found;
         run_e2e_test(test_name, found);

@@ -58,10 +58,6 @@
       @(negedge vif.clk);
       #(CLOCK_PERIOD / 4);
       cycle = vif.cycle;
-      // The receive model takes the expected FEC_BYPASS flag from the shadow of RX_CFG
-      if (receive_test)
-        rx_env.predictor.model.deframer.expect_bypass =
-            rx_env.predictor.rx_shadow[mon_header.shift("RX_CFG_FEC_BYPASS")];
       if (receive_test && rx_env.predictor.model.deframer.frames.size() > frames_seen) begin
         frames_seen = rx_env.predictor.model.deframer.frames.size();
         mon_frame_cycles.push_back(cycle - 1);
