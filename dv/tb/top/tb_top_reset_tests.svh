@@ -70,10 +70,7 @@
                              data: accesses[i].write ? accesses[i].data : vif.prdata,
                              strb: accesses[i].write ? 4'hF : 4'h0, write: accesses[i].write,
                              slverr: 1'b0});
-      if (accesses[i].write && accesses[i].addr == reg_ctrl) begin
-        env.ctrl = accesses[i].data;
-        last_ctrl_write = done;
-      end
+      if (accesses[i].write && accesses[i].addr == reg_ctrl) env.ctrl = accesses[i].data;
     end
     @(negedge vif.clk);
     env.apb.idle();
@@ -161,9 +158,6 @@
     wait_until_cycle(target - 1);
     @(posedge vif.clk);
     reset_start = vif.cycle;
-    fork
-      drop_in_flight(reset_start);
-    join_none
     fork
       env.clock_reset.reset(reset_step.length);
       run_accesses(accesses);
@@ -257,9 +251,6 @@
 
     // Set RX_SRST so that the write completes in the chosen cycle
     wait_until_cycle(target - 2);
-    fork
-      drop_after_ctrl_write();
-    join_none
     env.ctrl[CTRL_RX_SRST] = 1'b1;
     accesses.push_back('{write: 1'b1, addr: reg_ctrl, data: env.ctrl});
     run_accesses(accesses);

@@ -25,9 +25,10 @@ overall parity bit.
 |---|---|
 | Transmit path | Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model |
 | Receive front end | Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level |
-| Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data |
-| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`) |
-| Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench that reads its offsets and fields from `sw/acf_regs.h` |
+| Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, bursts in adjacent blocks and miscorrection into parity columns (`dec_core_shrink_fail_6-2`, `dec_core_catchup_6-4`, `dec_core_accept_w2`, `dec_core_burst_16_adjacent_w2`, `dec_core_miscorrect_w2`). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that `m_client_tvalid` is high in exactly the cycles of the slot map |
+| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (`cn_marker_1279`, `cn_marker_errors`) |
+| Line side and resets | PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (`ln_err_*`, `ln_prbs_burst`), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (`gl_*`). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset (`ln_*_srst`, `ln_rst_n*`, `rs_*`) |
+| Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (`mn_*`). Both testbenches take the register offsets and fields from `sw/acf_regs.h`, and every top-level test compares the header with the registers first |
 
 ## Documents
 
@@ -40,13 +41,16 @@ overall parity bit.
 
 ## Running the checks
 
-You need Verilator 5.052, Yosys with `read_slang`, slang, GNU make and
-Python 3 with galois and NumPy. `.ci/run` installs the Python packages and
-runs everything that CI runs.
+You need Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys, GNU
+make, ccache and Python 3 with galois and NumPy. `.ci/run` installs ccache
+and the Python packages and runs everything that CI runs.
 
 | Command | What it does |
 |---|---|
-| `make test` | Builds every testbench and runs the test list `dv/tests/tests.txt` with fixed seeds, assertions on and random initial state |
+| `make test` | Builds every testbench with line, branch and covergroup coverage and runs the test list `dv/tests/tests.txt` with fixed seeds, assertions on and random initial state |
+| `make coverage` | Merges the coverage of the last `make test` and checks 90% of the RTL's lines and branches, with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`) |
+| `make formal` | Proves with SymbiYosys that the syndrome queue and the client channel FIFO pass every entry once, in order, and within their depth. Each property is also a concurrent assertion in simulation |
+| `make regress` | Runs the long tests of `dv/tests/regress.txt`, outside CI: lock from all 1,280 offsets at the top level and lock held at 1e-2 for 210 frames |
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` of the units in `dv/mutants/active_units.txt` to copies and runs each against its test |
@@ -63,47 +67,71 @@ before placement, at the slow corner with an ideal clock.
 
 | Figure | Target | Measured | Target of the requirements |
 |---|---|---|---|
-| Receive latency at the ports, line word to client word | `make test` (`rx_clean_w*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`) | 320 W + 58 to 320 W + 59 cycles for W = 2 to 6 (698 to 1,979), by the position of the word in the frame, the same with and without errors and bursts, through the transmitter and receiver at ratios up to 4e-3, and never above the highest W's figure across a change of W | at most W x 320 + 64, identical under any error pattern |
+| Receive latency at the ports, line word to client word | `make test` (`rx_clean_w*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`) | 320 W + 58 to 320 W + 59 cycles for W = 2 to 6 (698 to 1,979), by the position of the word in the frame, the same with and without errors and bursts, through the transmitter and receiver at ratios up to 4e-3, and never above the highest W's figure across a change of W. The bound timing checker asserts the limit for every client word of every top-level test | at most W x 320 + 64, identical under any error pattern |
+| Full line rate | `make test` (every top-level test, `acf_rx_timing_chk`) | every slot of every epoch issues its 40 cycles, is accepted 8 cycles later and drains by S_j + 52, and `m_client_tvalid` is high in exactly the cycles of the slot map, in every mode and across W changes and resets | every slot on time, no gap on m_client beyond the slot map |
 | Window latency, generator write to window output | `make test` (`dec_core_clean_w*`) | 320 W + 46 cycles for every row pair, RTL and model | |
 | Transmit latency L_TX, constant for every slot | `make test` (`tx_*`) | 10 cycles | at most 32, constant |
 | Aligner lock, all 1,280 offsets | `make test` (`frame_aligner_offsets`) | second marker, at most 332 words after reset release | within 4 frames |
 | Aligner hold at an input error ratio of 1e-2 | `make test` (`frame_aligner_noisy`) | 2,000 frames, 0 bad markers, 0 losses | holds lock |
+| Aligner hold at 1e-2 at the top level | `make regress` (`cn_lock_hold_1e-2`) | 210 frames with 859,410 line errors, never out of frame, LOF_EVENTS 0 | holds lock |
+| GCC at 256 bytes a frame with m_gcc backpressure | `make test` (`gl_gcc_full`) | 256 bytes in every transmit frame, 5,610 bytes received, 4,802 delivered in order and 808 dropped and counted in GCC_DROP, as the FIFO model gives | every byte delivered or counted |
+| RTL line and branch coverage | `make coverage` after `make test` | 99.9% of 2,497 line points and 99.7% of 686 branch points, after 18 exclusions of constant-table functions and one arm that `acf_top` cannot reach | 90% |
 | Decoder lane latency | `make test` (`dec_lane_*`) | 5 cycles | with the request stages and acceptance, fits the 13-cycle slot gap |
 | W sequences 6-2, 6-2-6, 6-5-6, 4-2-3, 2-6-2 in the model | `make test` (`rx_model_wseq_*`) | the table of the architecture document, no row pair lost or repeated | no word lost or repeated |
 | W changes 6-2, 2-6, 6-5-6, 4-2-3 and a random sequence end to end | `make test` (`rx_w_change_*`) | every client word delivered once, bit for bit equal to the model, catch-up at the specified rate | no word lost or repeated |
 
+PRE_FEC as an estimate of the input error ratio, over 64 frames (26,214,400
+line bits) through line loopback (`make test`, `ln_err_*`). PRE_FEC counts the
+bits that the decoder corrected, so it follows the input ratio only while the
+decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
+
+| Injected ratio | Injection | PRE_FEC | Estimate |
+|---|---|---|---|
+| 1e-5 | random channel errors | 256 | 9.77e-6 |
+| 1e-4 | ERR_GAP 10,000 | 2,621 | 1.00e-4 |
+| 1e-3 | ERR_GAP 1,000 | 26,214 | 1.00e-3 |
+| 1e-2 | ERR_GAP 100 | 1,330 | 5.07e-5, not an estimate, 78 frames uncorrectable |
+
 | Unit | Target | Instances | Cells | Flops | Macros | Worst slack at 3.0 ns (ps) |
 |---|---|---|---|---|---|---|
-| acf_ctl | `make synth` | 1 | 4,688 | 805 | 0 | 1,686 |
-| acf_client_tx | `make synth` | 1 | 87,952 | 15,485 | 0 | 2,358 |
-| acf_tx_framer | `make synth` | 1 | 31,956 | 7,902 | 0 | 2,288 |
-| acf_stc_encoder | `make synth` | 1 | 315,455 | 48,914 | 0 | 2,276 |
-| acf_line_stage | `make synth` | 1 | 62,135 | 5,940 | 0 | 1,346 |
-| acf_frame_aligner | `make synth` | 1 | 194,274 | 9,159 | 0 | 1,724 |
-| acf_syn_gen | `make synth` | 1 | 319,662 | 46,441 | 0 | 2,316 |
-| acf_iter_sched | `make synth` | 1 | 509 | 71 | 0 | 2,196 |
-| acf_set_mem | `make synth` | 7 | 164,723 | 23,040 | 0 | 2,402 |
-| acf_lane_read_mux | `make synth` | 1 | 3,886 | 551 | 0 | 2,626 |
-| acf_dec_lane, five stages | `make synth` | 16 | 19,597 | 377 | 0 | 1,693 |
-| acf_accept_group | `make unit-synth` | 1 | 239,650 | 6,086 | 0 | 1,884 |
-| acf_accept_rank, acf_accept | `make synth` | 1 each | not finished | | | |
-| acf_syn_queue | `make synth` | 128 | 737 | 155 | 0 | 2,572 |
-| acf_gen_buffer | `make synth` | 1 | 30,277 | 5,376 | 0 | 2,434 |
-| acf_retire_scan | `make synth` | 1 | 6,070 | 15 | 0 | 850 |
-| acf_block_table | `make synth` | 1 | 686 | 126 | 0 | 2,521 |
-| acf_out_seq | `make synth` | 1 | 778 | 104 | 0 | 2,261 |
-| acf_delay_line | `make synth` | 1 | 38,206 | 6,434 | 40 | 1,748 |
-| acf_fm_bank, with its RAM macro | `make unit-synth` (`ACF_ASAP7_MACROS=1`) | 80 | 10,500 | 1,467 | 1 | 2,265 |
-| acf_out_merge | `make synth` | 1 | 71,467 | 17,463 | 0 | 1,559 |
-| acf_window_mem, as a hierarchy with its 80 banks (before the bank was rebuilt) | `make synth` | 1 | 2,052,817 | 144,071 | 120 | 1,474 |
-| acf_rx_deframer | `make synth` | 1 | 63,192 | 13,696 | 0 | 1,956 |
-| acf_client_rx | `make synth` | 1 | 79,273 | 5,077 | 0 | 2,119 |
+| acf_ctl | `make synth` | 1 | 4,633 | 805 | 0 | 1,669 |
+| acf_client_tx | `make synth` | 1 | 91,878 | 15,492 | 0 | 2,391 |
+| acf_tx_framer | `make synth` | 1 | 32,344 | 7,902 | 0 | 2,146 |
+| acf_stc_encoder | `make synth` | 1 | 314,998 | 48,950 | 0 | 2,238 |
+| acf_line_stage | `make synth` | 1 | 63,272 | 5,999 | 0 | 1,246 |
+| acf_frame_aligner | `make synth` | 1 | 196,583 | 9,160 | 0 | 1,721 |
+| acf_syn_gen | `make synth` | 1 | 317,524 | 46,464 | 0 | 2,253 |
+| acf_iter_sched | `make synth` | 1 | 506 | 71 | 0 | 2,217 |
+| acf_set_mem | `make synth` | 7 | 164,685 | 23,040 | 0 | 2,400 |
+| acf_lane_read_mux | `make synth` | 1 | 3,880 | 551 | 0 | 2,610 |
+| acf_dec_lane, five stages | `make synth` | 16 | 19,946 | 377 | 0 | 1,672 |
+| acf_accept_group | `make synth` | 1 | 229,494 | 6,134 | 0 | 1,909 |
+| acf_accept_rank, without its port selections | `make synth` | 1 | about 161,000 | 20,257 | 0 | 1,507 |
+| acf_accept_syn_mux | `make synth` | 256 | 1,144 | 0 | 0 | 2,703 |
+| acf_accept_fm_mux | `make synth` | 160 | 457 | 0 | 0 | 2,720 |
+| acf_accept, without its port selections | `make synth` | 1 | about 87,000 | 0 | 0 | 1,114 |
+| acf_accept_word_mask | `make synth` | 40 | 1,431 | 0 | 0 | 2,717 |
+| acf_accept_fm_port | `make synth` | 160 | 366 | 0 | 0 | 2,737 |
+| acf_syn_queue | `make synth` | 128 | 751 | 155 | 0 | 2,552 |
+| acf_gen_buffer | `make synth` | 1 | 29,797 | 5,376 | 0 | 2,445 |
+| acf_retire_scan | `make synth` | 1 | 6,031 | 16 | 0 | 839 |
+| acf_block_table | `make synth` | 1 | 701 | 126 | 0 | 2,551 |
+| acf_out_seq | `make synth` | 1 | 768 | 105 | 0 | 2,256 |
+| acf_delay_line | `make synth` | 1 | 38,210 | 6,434 | 40 | 1,748 |
+| acf_fm_bank, with its RAM macro | `make synth` | 80 | 10,707 | 1,467 | 1 | 2,228 |
+| acf_flip_map, with its 80 banks | `make synth` | 1 | 1,653,336 | 119,944 | 80 | 1,661 |
+| acf_out_merge | `make synth` | 1 | 71,792 | 17,463 | 0 | 1,483 |
+| acf_rx_deframer | `make synth` | 1 | 63,467 | 13,697 | 0 | 1,955 |
+| acf_client_rx | `make synth` | 1 | 80,042 | 5,077 | 0 | 2,095 |
 
-Each unit is timed on its own with its ports at zero delay, so a path that
-crosses units is not in these figures. The slowest unit, the retire scan,
-starts at an input port that a scheduler flop drives, so its slack at the top
-will be lower. The window memory's own logic outside the banks, mostly the
-read-side selection of the flip map, is about 788,000 cells.
+Each unit is synthesized once with the others as black boxes and timed on
+its own with its ports at zero delay, so a path that crosses units is not in
+these figures. The ranking stage and the acceptance cycle route their queue
+ports through small selection modules, which `make synth` maps once each. With
+them the ranking stage has 526,994 cells and the acceptance cycle 202,521. The
+slowest unit, the retire scan, starts at an input port that a scheduler flop
+drives, so its slack at the top will be lower. The flip map's own logic
+outside its banks, mostly the read-side selection, is about 797,000 cells.
 
 The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
 stages. Its slowest stage now holds the inverse table and two
@@ -133,14 +161,13 @@ queue and cycle.
 
 | Issue | Reason |
 |---|---|
-| Seven top-level tests fail and are flagged known: `rx_random_resets`, `ln_rx_srst`, `ln_rst_n`, `ln_rst_n_random_state`, `ln_err_1e-4`, `ln_err_1e-3` and `ln_prbs_burst` | BEI_ACC and IRQ_STATUS bit 8 are counted by the RTL when row pair 0 of a frame is output, also for a frame cut short later, which is what the interface specification now states, but the receive model still counts them when the frame finishes output (`rx_random_resets`, `ln_rst_n`, `ln_rst_n_random_state`, and the BEI part of `ln_rx_srst`). In `ln_rx_srst`, `s_client_tready` stays low through RX_SRST while the transmit path runs (seed 61, cycles 3663 to 3761), which looks like an RTL fault that is not yet found. In `ln_err_1e-3` and `ln_err_1e-4` the error groups start about one frame later than the specification's origin, so the ones and zeros split and PRE_FEC differ by one flip. In `ln_prbs_burst` `tx_line_data` leaves the PRBS31 reference at word 160 of the frame after three setting writes, and no flip appears before it. The line stage alone meets the specification in a unit check, so the settings path through the control unit is suspected |
-| Design review cases SR-3, SR-4 and AR-6 have no RTL test | `doc/design_review.rst` marks each one |
-| Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. No model run has shown such a deferral |
-| At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts). The column half of each set gets one useful decode at W = 2 |
-| The acceptance and the 208 queues miss the area aim of 500,000 cells | Measured parts: the first request stage (`acf_accept_group`) 239,650 cells, the 128 syndrome queues 94,336 and the 80 flip-map banks 840,000, so at least 1.17 million before the ranking stage and the decision cycle. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to 10,500 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The window memory's read-side selection adds about 788,000 cells outside this aim |
-| `make synth` has not finished, so there is no top-level timing | The ranking stage (`acf_accept_rank`) ran in ABC for over an hour without finishing, and so did the whole acceptance wrapper (`syn/acf_accept_unit.sv`, three runs, the longest over 70 minutes), and the top-level run needs more than an hour and over 12 GB. Every unit that finished has positive slack on its own, the lowest 850 ps in the retire scan. Paths between units are not timed |
-| Coverage, formal proofs and `make pnr` are not built | Not started |
-| The update-path, scheduler and window-memory checkers are bound in the decoding-core testbench only | Binding them in the top-level testbench as well would lengthen its build, which is already the longest of the suite |
+| `cn_lock_offsets_0-47` in `make test`, and the four `cn_lock_offsets_*` ranges of `make regress`, fail and are flagged known | After an RX_SRST release the aligner can count a marker whose bits reached it in the last cycles of the reset, and then locks one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, 5 cycles after the marker sent in 27,256, where the model waits for the marker of cycle 27,576). The interface specification does not say whether a marker already in the aligner's search pipeline at the release counts, so neither the RTL nor the model has been changed. `rx_lock_offsets` checks seven offsets in the same way and could meet the case with another seed |
+@@RS@@| Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
+| At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
+| The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
+@@SYNTH@@| `make pnr` is not built | Not started. The design is far above the size that the flow routes on this machine in a session |
+| The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
+| Only the syndrome queue and the client channel FIFO are proved | The flip-map queues with their tail merge and the receive GCC FIFO are checked in simulation only. The GCC FIFO's depth comes from the package, so a proof at a small size needs a depth parameter first |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
-| `.ci/run` takes about 45 minutes on 8 cores (2,692 s measured from a clean clone with an empty HOME, 125 tests passed, 7 known failures, 28 mutants killed and 2 waived), against the aim of half an hour | The single top-level testbench takes about 10 minutes to build, `make test` runs about 130 tests, and `make mutants` verilates a testbench for every row. On a machine with 2 cores the run may come close to the two-hour limit |
+@@CI@@

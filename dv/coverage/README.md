@@ -26,7 +26,8 @@ TEST_BUILD_DIR=build/mine BUILD_DIR=build/mine/coverage dv/scripts/run_coverage.
 ```
 
 Set `COVERAGE=0` for `run_tests.sh` to build without coverage. The mutant
-runs do this, because a mutant only needs a verdict.
+runs keep coverage on, so that their builds find the objects of the test
+build in the compiler cache.
 
 ## What is counted
 
