@@ -56,7 +56,7 @@ and the Python packages and runs everything that CI runs.
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` of the units in `dv/mutants/active_units.txt` to copies and runs each against its test |
 | `make vectors` | Regenerates the galois vectors in `dv/tests/cases/` |
 | `make unit-synth UNIT=... UNIT_LIST=...` | Synthesizes one unit for ASAP7 at the slow corner and times it at 3.0 ns |
-| `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times it at 3.0 ns. Outside CI |
+| `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times each at 3.0 ns. The top's timing does not fit this machine yet (see Known issues). Outside CI |
 
 The test command is `make test`.
 
@@ -172,4 +172,4 @@ queue and cycle.
 | Only the syndrome queue and the client channel FIFO are proved | The flip-map queues with their tail merge and the receive GCC FIFO are checked in simulation only. The GCC FIFO's depth comes from the package, so a proof at a small size needs a depth parameter first |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
-@@CI@@
+| `.ci/run` takes about 37 minutes on 8 cores, against the aim of half an hour | Measured from a clean clone with an empty HOME: 2,227 s and about 189 CPU minutes, for 156 tests passed and 1 known failure, 28 mutants killed and 2 waived, coverage at 99.9% of lines and 99.7% of branches, and 2 proofs. Most of the time goes to the mutants of the top-level units, each of which rebuilds the top-level testbench, and they run two at a time after the tests have finished. On 2 cores the same work needs about 100 minutes, inside the two-hour limit with little margin |
