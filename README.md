@@ -56,7 +56,7 @@ and the Python packages and runs everything that CI runs.
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` of the units in `dv/mutants/active_units.txt` to copies and runs each against its test |
 | `make vectors` | Regenerates the galois vectors in `dv/tests/cases/` |
 | `make unit-synth UNIT=... UNIT_LIST=...` | Synthesizes one unit for ASAP7 at the slow corner and times it at 3.0 ns |
-| `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times each at 3.0 ns. The top's timing does not fit this machine yet (see Known issues). Outside CI |
+| `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times each at 3.0 ns. The top's timing takes about 20.5 GB. Outside CI |
 
 The test command is `make test`.
 
@@ -123,7 +123,8 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | acf_out_merge | `make synth` | 1 | 71,792 | 17,463 | 0 | 1,483 |
 | acf_rx_deframer | `make synth` | 1 | 63,467 | 13,697 | 0 | 1,955 |
 | acf_client_rx | `make synth` | 1 | 80,042 | 5,077 | 0 | 2,095 |
-| acf_top, own logic with the units above as black boxes | `make synth` | 1 | 92,159 | 613 | 0 | not timed |
+| acf_top, own logic with the units above as black boxes | `make synth` | 1 | 92,159 | 613 | 0 | see below |
+| acf_top, the whole hierarchy | `make synth` | 1 | 5,588,817 | 517,788 | 120 | -119,305 |
 
 Each unit is synthesized once with the others as black boxes and timed on
 its own with its ports at zero delay, so a path that crosses units is not in
@@ -166,7 +167,7 @@ queue and cycle.
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
-| `make synth` maps every unit and the top, but the top is not timed, so paths between units are not timed | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes. OpenSTA then ran out of memory under a 16 GB limit while it read the 326 MB of unit netlists for the top-level timing (the flip map alone is 100 MB). Every unit has positive slack on its own, the lowest 839 ps in the retire scan, whose input comes from a scheduler flop. Timing the top needs abstract timing models of the large units |
+| `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, runs from the reset synchronizer through one inverter that drives 27,167 loads to `pready`, because nets between units are not buffered before placement, and `pready` follows the synchronized reset through logic. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
 | `make pnr` is not built | Not started. Past 40,000 cells the flow has to run unit by unit or at reduced sizes, and no unit has been taken through it yet |
 | The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
 | Only the syndrome queue and the client channel FIFO are proved | The flip-map queues with their tail merge and the receive GCC FIFO are checked in simulation only. The GCC FIFO's depth comes from the package, so a proof at a small size needs a depth parameter first |
