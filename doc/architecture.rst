@@ -105,6 +105,23 @@ gearbox collects payload bits and emits a client word in the cycle its last
 bit arrives, with ``tdest`` from the frame's channelization. Each takes 2
 cycles.
 
+Reset distribution
+==================
+
+The release of ``rst_n`` passes through a two-flop synchronizer and then
+through one register stage for each unit, so every flop of the block leaves
+reset on the same edge and no stage drives the reset pins of more than one
+unit. The stages of the transmit units, the aligner, the syndrome generator,
+the deframer and the receive client adapter are placed in the top level. The
+control unit, the decoding core and the window memory take the synchronized
+reset and place one stage for each of their subunits inside, which gives the
+scheduler, the update path, the output sequencer, the block table, the delay
+line, the flip map and the output merge a stage each. A stage clears at once
+when the synchronizer clears, so the assertion stays asynchronous.
+
+``pready`` is driven by a flop of its own that is cleared and released like
+the control unit's stage. No port or data path reads a reset net.
+
 Receive decoding core
 =====================
 

@@ -311,8 +311,8 @@ words, so it depends on ``tdest``. A word leaving the FIFO in the same cycle
 does not make room for an accept in that cycle. When the write that clears
 TX_SRST completes in cycle c, ``s_client_tready`` and ``s_gcc_tready`` can be
 high from cycle c + 2, and frame 0 starts then. If ``rst_n`` is first
-sampled high in cycle r, the block leaves reset in cycle r + 2, and
-``s_client_tready`` and ``s_gcc_tready`` can be high from cycle r + 3. A word whose channel is not active is
+sampled high in cycle r, the block leaves reset in cycle r + 3, and
+``s_client_tready`` and ``s_gcc_tready`` can be high from cycle r + 4. A word whose channel is not active is
 accepted, dropped and counted in TX_DROP of that channel. Words cleared by a
 transmit reset are not counted. At each slot the
 transmitter takes the oldest word of the slot's channel, or sends a fill word
@@ -700,8 +700,10 @@ Resets
 ======
 
 ``rst_n`` clears every register, counter and state of the block. Its
-assertion is asynchronous and its release is synchronized to ``clk``, so the
-block leaves reset two cycles after ``rst_n`` rises.
+assertion is asynchronous. Its release is synchronized to ``clk`` and then
+passed to each unit through a register stage of its own, so every unit leaves
+reset in the same cycle, three cycles after ``rst_n`` rises. ``pready`` rises
+in that cycle, so an APB access that waits through the reset completes in it.
 
 CTRL.TX_SRST holds the transmit path in reset: the client FIFOs, the slot
 position, the GCC buffer, the framer with its frame counter, the encoder

@@ -9,6 +9,7 @@ rtl/core/acf_core_pkg.sv
 rtl/core/acf_upd_path_pkg.sv
 rtl/core/acf_window_mem_pkg.sv
 rtl/common/acf_reset_sync.sv
+rtl/common/acf_reset_stage.sv
 rtl/common/acf_ram_sp.sv
 rtl/common/acf_clock_gate.sv
 rtl/common/acf_scrambler.sv

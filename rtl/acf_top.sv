@@ -34,7 +34,15 @@ module acf_top
     input  logic [  LINE_W-1:0] rx_line_data
 );
 
-  logic                               core_rst_n;
+  logic                               sync_rst_n;
+  logic                               client_tx_rst_n;
+  logic                               framer_rst_n;
+  logic                               encoder_rst_n;
+  logic                               line_rst_n;
+  logic                               align_rst_n;
+  logic                               gen_rst_n;
+  logic                               deframer_rst_n;
+  logic                               client_rx_rst_n;
   logic                               ctl_tx_srst;
   logic                               ctl_rx_srst;
 
@@ -105,13 +113,64 @@ module acf_top
   acf_reset_sync u_reset_sync (
       .clk(clk),
       .rst_n_in(rst_n),
-      .rst_n_out(core_rst_n)
+      .rst_n_out(sync_rst_n)
+  );
+
+  // Release each unit through its own stage. The control unit and the decoding
+  // core take the synchronized reset and place their stages inside, so that
+  // every flop leaves reset on the same edge.
+  acf_reset_stage u_client_tx_reset (
+      .clk(clk),
+      .rst_n_in(sync_rst_n),
+      .rst_n_out(client_tx_rst_n)
+  );
+
+  acf_reset_stage u_framer_reset (
+      .clk(clk),
+      .rst_n_in(sync_rst_n),
+      .rst_n_out(framer_rst_n)
+  );
+
+  acf_reset_stage u_encoder_reset (
+      .clk(clk),
+      .rst_n_in(sync_rst_n),
+      .rst_n_out(encoder_rst_n)
+  );
+
+  acf_reset_stage u_line_reset (
+      .clk(clk),
+      .rst_n_in(sync_rst_n),
+      .rst_n_out(line_rst_n)
+  );
+
+  acf_reset_stage u_align_reset (
+      .clk(clk),
+      .rst_n_in(sync_rst_n),
+      .rst_n_out(align_rst_n)
+  );
+
+  acf_reset_stage u_gen_reset (
+      .clk(clk),
+      .rst_n_in(sync_rst_n),
+      .rst_n_out(gen_rst_n)
+  );
+
+  acf_reset_stage u_deframer_reset (
+      .clk(clk),
+      .rst_n_in(sync_rst_n),
+      .rst_n_out(deframer_rst_n)
+  );
+
+  acf_reset_stage u_client_rx_reset (
+      .clk(clk),
+      .rst_n_in(sync_rst_n),
+      .rst_n_out(client_rx_rst_n)
   );
 
   // Registers, shadows, mode sequencer and counters
   acf_ctl u_ctl (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(sync_rst_n),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -171,7 +230,7 @@ module acf_top
   // Transmit client adapter
   acf_client_tx u_client_tx (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(client_tx_rst_n),
       .tx_srst(ctl_tx_srst),
       .s_client_tvalid(s_client_tvalid),
       .s_client_tready(s_client_tready),
@@ -188,7 +247,7 @@ module acf_top
   // Transmit framer
   acf_tx_framer u_tx_framer (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(framer_rst_n),
       .tx_srst(ctl_tx_srst),
       .client_framer_info(client_framer_info),
       .s_gcc_tvalid(s_gcc_tvalid),
@@ -202,7 +261,7 @@ module acf_top
   // Staircase encoder
   acf_stc_encoder u_stc_encoder (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(encoder_rst_n),
       .tx_srst(ctl_tx_srst),
       .framer_encoder_info(framer_encoder_info),
       .encoder_line_word(encoder_line_word)
@@ -211,7 +270,7 @@ module acf_top
   // Line PRBS, error insertion and loopback
   acf_line_stage u_line_stage (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(line_rst_n),
       .tx_srst(ctl_tx_srst),
       .encoder_line_word(encoder_line_word),
       .rx_line_data(rx_line_data),
@@ -232,7 +291,7 @@ module acf_top
   // Frame aligner
   acf_frame_aligner u_frame_aligner (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(align_rst_n),
       .rx_srst(ctl_rx_srst),
       .line_align_data(line_align_data),
       .ctl_align_limit(ctl_align_limit),
@@ -248,7 +307,7 @@ module acf_top
   // Syndrome generator
   acf_syn_gen u_syn_gen (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(gen_rst_n),
       .rx_srst(ctl_rx_srst),
       .align_gen_pair(align_gen_pair),
       .align_gen_primer(align_gen_primer),
@@ -259,7 +318,7 @@ module acf_top
   // Decoding core and window memory
   acf_dec_core u_dec_core (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(sync_rst_n),
       .rx_srst(ctl_rx_srst),
       .align_window_pair(align_gen_pair),
       .align_window_primer(align_gen_primer),
@@ -280,7 +339,7 @@ module acf_top
   // Receive deframer
   acf_rx_deframer u_rx_deframer (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(deframer_rst_n),
       .rx_srst(ctl_rx_srst),
       .window_deframer_word(window_deframer_word),
       .window_deframer_next_word(window_deframer_next_word),
@@ -305,7 +364,7 @@ module acf_top
   // Receive client adapter
   acf_client_rx u_client_rx (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(client_rx_rst_n),
       .rx_srst(ctl_rx_srst),
       .deframer_client_info(deframer_client_info),
       .deframer_client_next_info(deframer_client_next_info),

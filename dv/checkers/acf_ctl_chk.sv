@@ -188,7 +188,7 @@ endmodule
 
 bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .paddr(paddr),
     .psel(psel),
     .penable(penable),

@@ -32,11 +32,26 @@ module acf_dec_core
   scan_result_t                                    upd_window_scan;
   fm_port_t        [ FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port;
   fm_queue_state_t [ FM_BANKS-1:0]                 window_upd_fm_state;
+  logic                                            sched_rst_n;
+  logic                                            upd_rst_n;
+
+  // Release each subunit through its own stage
+  acf_reset_stage u_sched_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(sched_rst_n)
+  );
+
+  acf_reset_stage u_upd_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(upd_rst_n)
+  );
 
   // Epochs, slots and window bookkeeping
   acf_iter_sched u_iter_sched (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (sched_rst_n),
       .rx_srst           (rx_srst),
       .gen_upd_write     (gen_upd_write),
       .ctl_core_w        (ctl_core_w),
@@ -52,7 +67,7 @@ module acf_dec_core
   // Set memories, lanes and syndrome queues
   acf_upd_path u_upd_path (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (upd_rst_n),
       .gen_upd_write      (gen_upd_write),
       .sched_core_flush   (sched_core_flush),
       .sched_upd_forming  (sched_upd_forming),
@@ -64,7 +79,7 @@ module acf_dec_core
       .core_ctl_deferred  (core_ctl_deferred)
   );
 
-  // Delay line, flip map and output
+  // Delay line, flip map and output, released by stages of their own
   acf_window_mem u_window_mem (
       .clk                      (clk),
       .rst_n                    (rst_n),

@@ -1,6 +1,7 @@
 rtl/pkg/acf_pkg.sv
 rtl/core/acf_core_pkg.sv
 rtl/core/acf_window_mem_pkg.sv
+rtl/common/acf_reset_stage.sv
 rtl/common/acf_ram_sp.sv
 rtl/core/acf_delay_line.sv
 rtl/core/acf_fm_bank.sv

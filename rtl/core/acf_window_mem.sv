@@ -26,6 +26,11 @@ module acf_window_mem
 );
 
   out_read_t read_q;
+  logic seq_rst_n;
+  logic table_rst_n;
+  logic delay_rst_n;
+  logic map_rst_n;
+  logic merge_rst_n;
   logic seq_start;
   logic [SET_SEL_W-1:0] seq_start_slot;
   logic [BLOCK_SLOTS-1:0] table_due;
@@ -47,10 +52,41 @@ module acf_window_mem
   logic [FM_BANKS-1:0][FM_ADDR_W-1:0] map_ram_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Release each subunit through its own stage
+  acf_reset_stage u_seq_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(seq_rst_n)
+  );
+
+  acf_reset_stage u_table_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(table_rst_n)
+  );
+
+  acf_reset_stage u_delay_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(delay_rst_n)
+  );
+
+  acf_reset_stage u_map_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(map_rst_n)
+  );
+
+  acf_reset_stage u_merge_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(merge_rst_n)
+  );
+
   // Output schedule
   acf_out_seq u_out_seq (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (seq_rst_n),
       .seq_flush         (sched_core_flush),
       .sched_window_close(sched_window_close),
       .table_due         (table_due),
@@ -63,7 +99,7 @@ module acf_window_mem
   // Due blocks, flags and counts
   acf_block_table u_block_table (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (table_rst_n),
       .table_flush       (sched_core_flush),
       .sched_window_close(sched_window_close),
       .upd_window_scan   (upd_window_scan),
@@ -78,7 +114,7 @@ module acf_window_mem
   // Raw row pairs
   acf_delay_line u_delay_line (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (delay_rst_n),
       .delay_flush        (sched_core_flush),
       .align_window_pair  (align_window_pair),
       .align_window_primer(align_window_primer),
@@ -92,7 +128,7 @@ module acf_window_mem
   // Flip-map queues, RAMs and tags
   acf_flip_map u_flip_map (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (map_rst_n),
       .map_flush          (sched_core_flush),
       .upd_window_fm_port (upd_window_fm_port),
       .sched_window_clear (sched_window_clear),
@@ -110,7 +146,7 @@ module acf_window_mem
   // Corrected output
   acf_out_merge u_out_merge (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (merge_rst_n),
       .merge_flush              (sched_core_flush),
       .merge_read               (read_q),
       .ctl_window_fec_bypass    (ctl_window_fec_bypass),

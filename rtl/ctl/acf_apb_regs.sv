@@ -6,6 +6,7 @@ module acf_apb_regs
 (
     input  logic                                      clk,
     input  logic                                      rst_n,
+    input  logic                                      ready,
     input  logic        [APB_ADDR_W-1:0]              paddr,
     input  logic                                      psel,
     input  logic                                      penable,
@@ -41,7 +42,7 @@ module acf_apb_regs
   logic      [  REG_WORDS-1:0][APB_DATA_W-1:0] read_data;
 
   // Decode the address held through the access phase
-  assign access_phase  = psel & penable;
+  assign access_phase  = psel & penable & ready;
   assign access_index  = paddr[REG_BYTE_OFFSET_W+:REG_INDEX_W];
   assign access_mapped = reg_mapped(paddr);
 
@@ -131,8 +132,7 @@ module acf_apb_regs
   end
 
   assign prdata  = read_access ? read_data[access_index] : '0;
-  // Complete no transfer while the block is in reset
-  assign pready  = rst_n;
+  assign pready  = ready;
   assign pslverr = access_phase & ~access_mapped;
 
   // Clear counters on read

@@ -1,5 +1,6 @@
 rtl/pkg/acf_pkg.sv
 rtl/ctl/acf_ctl_pkg.sv
+rtl/common/acf_reset_stage.sv
 rtl/ctl/acf_apb_regs.sv
 rtl/ctl/acf_shadow.sv
 rtl/ctl/acf_mode_seq.sv

@@ -90,6 +90,8 @@ module acf_ctl
   logic        [COUNTERS-1:0]              counter_clear;
   logic                                    lof;
   logic                                    mode_mismatch_status;
+  logic                                    unit_rst_n;
+  logic                                    apb_ready_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The protection type is accepted and ignored.
@@ -98,10 +100,28 @@ module acf_ctl
 
   assign unused_pprot = ^pprot;
 
+  // Release the control logic through its own stage
+  acf_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
+  // Drive pready from a copy of the stage rather than from the reset net, so
+  // that the port does not load the reset tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_ready_q <= 1'b0;
+    end else begin
+      apb_ready_q <= 1'b1;
+    end
+  end
+
   // Register file
   acf_apb_regs u_regs (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
+      .ready(apb_ready_q),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -128,7 +148,7 @@ module acf_ctl
   // Shadows
   acf_shadow u_shadow (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .cfg(cfg),
       .tx_reset(ctl_tx_srst),
       .tx_frame_end(client_ctl_frame_end),
@@ -160,7 +180,7 @@ module acf_ctl
   // Mode sequencer
   acf_mode_seq u_mode_seq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .tx_reset(ctl_tx_srst),
       .tx_frame_end(client_ctl_frame_end),
       .cfg_chan(cfg.tx_cfg.chan),
@@ -171,7 +191,7 @@ module acf_ctl
   // Receive monitor
   acf_rx_mon u_rx_mon (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .rx_reset(ctl_rx_srst),
       .align_state(align_ctl_state),
       .in_frame(align_ctl_in_frame),
@@ -206,7 +226,7 @@ module acf_ctl
   // Counters
   acf_counters u_counters (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .corr_ones(window_ctl_corr_ones),
       .corr_zeros(window_ctl_corr_zeros),
       .uncorr_valid(core_ctl_uncorr_valid),
@@ -225,7 +245,7 @@ module acf_ctl
 
   acf_pre_fec u_pre_fec (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .rx_reset(ctl_rx_srst),
       .rx_in_frame(align_ctl_in_frame),
       .frame_start(deframer_ctl_frame_start),
@@ -237,7 +257,7 @@ module acf_ctl
   // Interrupts
   acf_irq u_irq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .uncorr_valid(core_ctl_uncorr_valid),
       .uncorr_count(core_ctl_uncorr_count),
       .deferred(core_ctl_deferred),

@@ -2,7 +2,7 @@
 
 bind acf_dec_core acf_syn_inv_chk u_syn_inv_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(upd_rst_n),
     .align_window_pair(align_window_pair),
     .align_window_primer(align_window_primer),
     .ctl_window_fec_bypass(ctl_window_fec_bypass),

@@ -44,6 +44,7 @@ module tb_dec_core;
 
   logic clk;
   logic rst_n;
+  logic gen_rst_n;
   logic rx_srst;
   line_word_t align_pair;
   logic align_primer;
@@ -61,9 +62,16 @@ module tb_dec_core;
   logic [DEFERRED_W-1:0] core_ctl_deferred;
   logic [W_W-1:0] core_ctl_w_in_use;
 
+  // Release the generator through a stage, as at the top level
+  acf_reset_stage u_gen_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(gen_rst_n)
+  );
+
   acf_syn_gen u_syn_gen (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (gen_rst_n),
       .rx_srst              (rx_srst),
       .align_gen_pair       (align_pair),
       .align_gen_primer     (align_primer),

@@ -26,6 +26,7 @@ package acf_tb_pkg;
   localparam logic [11:0] REG_TX_DROP = 12'h070;
 
   localparam logic [31:0] ID_VALUE = 32'h4143_4631;
+  localparam int RESET_RELEASE_CYCLES = 3;
   localparam int CTRL_TX_SRST = 0;
   localparam int LINE_PRBS_GEN = 0;
   localparam int LINE_LOOPBACK = 2;
@@ -230,8 +231,8 @@ package acf_tb_pkg;
       vif.rst_n = 1'b1;
       @(posedge vif.clk);
 
-      // The block leaves reset two cycles after rst_n rises
-      log.reset_release = vif.cycle + 2;
+      // The block leaves reset three cycles after rst_n rises
+      log.reset_release = vif.cycle + RESET_RELEASE_CYCLES;
     endtask
   endclass
 

@@ -888,7 +888,7 @@ package acf_tb_rx_pkg;
         // Treat rst_n as a receive reset that also returns the registers to their reset values.
         // The low cycles are remembered because rst_n rises on the same edge as this sample.
         if (vif.rst_n !== 1'b1) last_low = cycle;
-        block_reset = cycle <= last_low + 2 || cycle < env.log.reset_release;
+        block_reset = cycle <= last_low + RESET_RELEASE_CYCLES || cycle < env.log.reset_release;
         if (block_reset) begin
           rx_cfg = reset_value(REG_RX_CFG);
           align_cfg = ALIGN_CFG_RESET;

@@ -2,7 +2,7 @@
 
 bind acf_top acf_rx_timing_chk u_rx_timing_chk (
     .clk                      (clk),
-    .rst_n                    (core_rst_n),
+    .rst_n                    (gen_rst_n),
     .rx_srst                  (ctl_rx_srst),
     .gen_upd_write            (gen_upd_write),
     .ctl_core_w               (ctl_core_w),

@@ -2,7 +2,7 @@
 
 bind acf_window_mem acf_window_mem_chk u_acf_window_mem_chk (
     .clk                      (clk),
-    .rst_n                    (rst_n),
+    .rst_n                    (seq_rst_n),
     .sched_core_flush         (sched_core_flush),
     .sched_window_close       (sched_window_close),
     .sched_window_clear       (sched_window_clear),
