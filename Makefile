@@ -34,7 +34,7 @@ RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage regress elab formal vectors mutants unit-synth synth clean
+.PHONY: all lint test coverage regress elab formal vectors mutants unit-synth synth gls clean
 
 all: lint elab test
 
@@ -109,6 +109,14 @@ $(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl
 	$(SYN_ENV) UNIT=$* UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(call syn_boxes,$*)" \
 	  sta -no_splash -exit syn/unit_sta.tcl > $@
 	@grep "^unit_sta:" $@
+
+# Check unit netlists for X out of reset in Icarus, and run a top-level test in
+# Verilator with each one in the RTL top in turn, outside CI
+GLS_UNITS ?= acf_ctl acf_iter_sched acf_out_seq acf_block_table acf_retire_scan \
+  acf_tx_framer acf_client_rx acf_rx_deframer acf_client_tx acf_line_stage
+gls: $(foreach unit,$(GLS_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
+	BUILD_DIR=$(BUILD_DIR)/gls SYN_DIR=$(SYN_DIR) GLS_UNITS="$(GLS_UNITS)" JOBS=$(JOBS) \
+	  dv/scripts/run_gls.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

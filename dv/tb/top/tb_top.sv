@@ -42,6 +42,9 @@ module tb_top;
       .rx_line_data(vif.rx_line_data)
   );
 
+  // Leave out the probes of the control unit when make gls swaps in its
+  // netlist, which has no counter or interrupt flops by name
+`ifndef ACF_GLS_CTL
   logic [31:0] deposit_value;
 
   // Gather the per-channel counters, which sit in a generate loop
@@ -56,7 +59,7 @@ module tb_top;
     assign tx_drop_increment[c] = 32'(dut.u_ctl.u_counters.g_channel[c].u_tx_drop.increment);
   end
 
-  // Copy the counter flops, the interrupt state and the checker counts
+  // Copy the counter flops and the interrupt state
   always @(negedge vif.clk) begin
     #(CLOCK_PERIOD * 7 / 32);
     mon_probe.value[MON_CORR_ONES] = dut.u_ctl.u_counters.u_corr_ones.value_q;
@@ -83,8 +86,6 @@ module tb_top;
       mon_probe.value[MON_TX_DROP_FIRST+c] = tx_drop_value[c];
       mon_probe.increment[MON_TX_DROP_FIRST+c] = longint'(tx_drop_increment[c]);
     end
-    mon_probe.syn_inv_slots = dut.u_dec_core.u_syn_inv_chk.slot_checks;
-    mon_probe.timing_words = dut.u_rx_timing_chk.words_checked;
     mon_probe.irq_status = dut.u_ctl.u_irq.status_q;
     mon_probe.irq_events = dut.u_ctl.u_irq.events;
   end
@@ -138,6 +139,14 @@ module tb_top;
       endcase
       mon_probe.deposit_request = 1'b0;
     end
+  end
+`endif
+
+  // Copy the checker counts
+  always @(negedge vif.clk) begin
+    #(CLOCK_PERIOD * 7 / 32);
+    mon_probe.syn_inv_slots = dut.u_dec_core.u_syn_inv_chk.slot_checks;
+    mon_probe.timing_words = dut.u_rx_timing_chk.words_checked;
   end
 
   acf_tb_top_tests tests;

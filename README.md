@@ -57,6 +57,7 @@ and the Python packages and runs everything that CI runs.
 | `make vectors` | Regenerates the galois vectors in `dv/tests/cases/` |
 | `make unit-synth UNIT=... UNIT_LIST=...` | Synthesizes one unit for ASAP7 at the slow corner and times it at 3.0 ns |
 | `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times each at 3.0 ns. The top's timing takes about 20.5 GB. Outside CI |
+| `make gls` | Gate-level checks of the unit netlists of `make synth`, outside CI. The whole netlist (5.6 million cells) does not fit in a simulator here, so each unit of `GLS_UNITS` is checked on its own. Icarus runs the unit netlist with the PDK's cell models from X, asserts and releases `rst_n` with random inputs, and checks that the outputs listed in `dv/scripts/run_gls.sh` are never X and that `pready`, the ready and valid outputs and `irq` are low in reset. Verilator then runs `rx_clean_w2` with that one unit's netlist in place of its RTL in the top, with cell models written from the Liberty files. `GLS_STEPS=x` runs the X checks only |
 
 The test command is `make test`.
 
@@ -159,10 +160,26 @@ deferred lane at every W (`rx_model_burst_*`, `rx_model_column_16`,
 Nearly every new deferral comes from the limit of two groups per syndrome
 queue and cycle.
 
+Gate-level X checks out of reset (`make gls` with `GLS_STEPS=x`), each unit's
+netlist rebuilt by `make synth`'s rule from this RTL, 8 cycles in reset and 200
+after release with random inputs. A scratch copy of the `acf_ctl` netlist with
+every reset pin tied off fails the same check, with 1,109 errors.
+
+| Unit | Cells | Outputs checked | X check |
+|---|---|---|---|
+| acf_ctl | 4,664 | `pready`, `pslverr`, `irq`, `prdata`, soft resets, mode, W, BDI | pass, `pready` high from the first edge after release |
+| acf_iter_sched | 506 | every output | pass |
+| acf_out_seq | 768 | every output | pass |
+| acf_block_table | 701 | every output | pass |
+| acf_retire_scan | 6,031 | every output | pass |
+| acf_tx_framer | 32,344 | `s_gcc_tready` | pass |
+
 ## Known issues
 
 | Issue | Reason |
 |---|---|
+| The top-level, decoding-core and window-memory tests have not been run since the reset release moved to the third cycle after `rst_n` rises | The change passed `make lint` and the three `ctl_*` tests. The testbenches now take the release cycle from the interface specification, and the checkers of the decoding core, the window memory and the receive timing take the staged resets, but the builds of `tb_top`, `tb_dec_core` and `tb_window_mem` had not finished, and `make elab` was not run for lack of memory |
+| `make gls` has run only its X checks, on six units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_rx`, `acf_rx_deframer`, `acf_client_tx` and `acf_line_stage` were not finished. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
 | `cn_lock_offsets_0-47` in `make test`, and the four `cn_lock_offsets_*` ranges of `make regress`, fail and are flagged known | After an RX_SRST release the aligner can count a marker whose bits reached it in the last cycles of the reset, and then locks one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, 5 cycles after the marker sent in 27,256, where the model waits for the marker of cycle 27,576). The interface specification does not say whether a marker already in the aligner's search pipeline at the release counts, so neither the RTL nor the model has been changed. `rx_lock_offsets` checks seven offsets in the same way and could meet the case with another seed |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
