@@ -81,6 +81,13 @@ the cycle it uses them. Once locked, a 1,280-bit shifter in one stage takes
 the row pair at the locked offset from the two words, and a word counter
 numbers the row pairs. The search registers load only in hunt.
 
+Each of the two words carries a valid bit, which ``rst_n`` and RX_SRST clear
+and which only a word received after the release sets. The search starts
+only on a window of two valid words, and RX_SRST also clears the valid bits
+of the three search stages, so a candidate from a word received before or
+during a reset never reaches the state machine. After a release the first
+hunt exit can come 6 cycles after the last cycle of RX_SRST.
+
 Syndrome generator
 ------------------
 

@@ -415,6 +415,16 @@ candidate is accepted when its Hamming distance to the marker is at most T.
      - N_LOSS bad markers in a row
      - Hunt, loss of frame
 
+No port accepts a transfer while the logic behind it is in reset, so line bits
+that reach the aligner while the receive path is held in reset by ``rst_n`` or
+RX_SRST never count toward a marker. The search starts with the first word
+after the release. Because ``rx_line_data`` is registered once on its way to
+the aligner, that word is the one on ``rx_line_data`` in the last cycle of the
+reset, which is the cycle in which the CTRL write that clears RX_SRST
+completes, or the cycle before the block leaves reset after ``rst_n``. A
+marker in earlier words is ignored even if its last bits arrive after the
+release.
+
 With N_LOSS of one, a bad marker in sync returns to hunt at once and declares
 loss of frame. Only the lowest candidate offset of a window is checked, so a
 window whose lowest candidate fails gives no hit. The aligner latency, from
@@ -714,7 +724,9 @@ CTRL.RX_SRST holds the receive path in reset: the aligner returns to hunt, the
 decoder window, the delay line and the output are flushed, and the receive GCC
 FIFO is emptied except for a byte already offered on ``m_gcc``, which stays
 valid until it is taken. While it is set, and in the cycle after, ``m_client_tvalid`` is low, and no new
-GCC byte is offered. The PRBS checker keeps running.
+GCC byte is offered. The PRBS checker keeps running. Line words received while it is set
+never count toward a marker, and the aligner searches again from the first
+word after the release, as the receive path section describes.
 
 Neither soft reset clears registers or counters. The APB port is served during
 both.

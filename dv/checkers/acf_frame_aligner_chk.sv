@@ -134,6 +134,27 @@ module acf_frame_aligner_chk
       rx_srst
   ) |-> align_ctl_state == ALIGN_HUNT && !align_gen_pair.valid && !align_ctl_lof_event);
 
+  // Search restart after a reset
+  // A hit needs two words received after the release and three search stages, so the state
+  // stays in hunt for six cycles after the last cycle of RX_SRST, and five after rst_n.
+  localparam int unsigned RESTART_HUNT_CYCLES = 6;
+
+  logic [2:0] since_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset_q <= 3'd1;
+    end else if (rx_srst) begin
+      since_reset_q <= 3'd1;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
+  a_hunt_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset_q <= 3'(RESTART_HUNT_CYCLES) |-> align_ctl_state == ALIGN_HUNT);
+
 endmodule
 
 bind acf_frame_aligner acf_frame_aligner_chk u_acf_frame_aligner_chk (

@@ -27,14 +27,18 @@ module acf_frame_aligner
     older_q1 <= newer_q1;
   end
 
-  // Note when both words hold line data after reset
-  logic [1:0] fill_q;
+  // Mark the words that arrived outside reset
+  // A word received while the aligner is in reset never counts toward a marker, so RX_SRST
+  // clears these bits like rst_n and the window holds line data only two words after the release.
+  logic [1:0] word_valid_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_q <= '0;
-    end else if (!fill_q[1]) begin
-      fill_q <= {fill_q[0], 1'b1};
+      word_valid_q1 <= '0;
+    end else if (rx_srst) begin
+      word_valid_q1 <= '0;
+    end else if (!word_valid_q1[1]) begin
+      word_valid_q1 <= {word_valid_q1[0], 1'b1};
     end
   end
 
@@ -47,8 +51,9 @@ module acf_frame_aligner
   acf_marker_search u_search (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .rx_srst             (rx_srst),
       .fsm_search_enable   (fsm_search_enable),
-      .line_search_valid_q1(fill_q[1]),
+      .line_search_valid_q1(word_valid_q1[1]),
       .line_search_newer_q1(newer_q1[OH_MARKER_W-2:0]),
       .line_search_older_q1(older_q1),
       .search_fsm_found_q4 (search_fsm_found_q4),

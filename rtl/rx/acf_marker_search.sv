@@ -6,6 +6,7 @@ module acf_marker_search
 (
     input  logic                            clk,
     input  logic                            rst_n,
+    input  logic                            rx_srst,
     input  logic                            fsm_search_enable,
     input  logic                            line_search_valid_q1,
     input  logic          [OH_MARKER_W-2:0] line_search_newer_q1,
@@ -115,15 +116,21 @@ module acf_marker_search
   end
 
   // Advance stage valids, which restart whenever the search is switched on
+  // Clear them on RX_SRST as well, because a candidate from a word received before or during
+  // the reset must not reach the state machine after the release.
+  logic stage_enable;
+
+  assign stage_enable = fsm_search_enable & ~rx_srst;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q2 <= 1'b0;
       valid_q3 <= 1'b0;
       search_fsm_found_q4 <= 1'b0;
     end else begin
-      valid_q2 <= fsm_search_enable & line_search_valid_q1;
-      valid_q3 <= fsm_search_enable & valid_q2;
-      search_fsm_found_q4 <= fsm_search_enable & valid_q3 & found_q3;
+      valid_q2 <= stage_enable & line_search_valid_q1;
+      valid_q3 <= stage_enable & valid_q2;
+      search_fsm_found_q4 <= stage_enable & valid_q3 & found_q3;
     end
   end
 
