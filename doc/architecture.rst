@@ -35,7 +35,8 @@ Framer
 
 The framer fills the overhead and scrambles. GCC bytes are double-buffered: a
 fill buffer takes bytes from ``s_gcc`` while the frame buffer of the previous
-snapshot is being sent. The snapshot is taken when the framer receives word 0
+snapshot is being sent. The buffer size is a parameter, 256 bytes in the
+product and 4 in its proof. The snapshot is taken when the framer receives word 0
 of a frame, and the GCC field lies in words 0 and 1. The scrambler produces
 1,212 keystream bits a cycle from a 31-bit state with constant XOR masks. Its
 state at word 0 is a constant chosen so that the sequence is in the all-ones
@@ -107,7 +108,8 @@ The deframer descrambles with the same keystream generator as the framer,
 extracts the overhead of each output frame, deletes the parity columns and
 passes 1,212 information bits per row pair to the client adapter. It decides
 the channelization of each frame by the rules of the interface specification
-and keeps the GCC bytes in a 512-byte FIFO of flip-flops. The client adapter's
+and keeps the GCC bytes in a 512-byte FIFO of flip-flops, whose depth is a
+parameter so that ``make formal`` can prove it at a depth of 4. The client adapter's
 gearbox collects payload bits and emits a client word in the cycle its last
 bit arrives, with ``tdest`` from the frame's channelization. Each takes 2
 cycles.

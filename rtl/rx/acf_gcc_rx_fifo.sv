@@ -2,7 +2,9 @@
 
 module acf_gcc_rx_fifo
   import acf_overhead_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = GCC_RX_FIFO_DEPTH
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  srst,
@@ -14,22 +16,27 @@ module acf_gcc_rx_fifo
     input  logic                  m_gcc_tready
 );
 
-  localparam int unsigned ADDR_W = $clog2(GCC_RX_FIFO_DEPTH);
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = ADDR_W + 1;
 
-  logic [GCC_RX_FIFO_DEPTH-1:0][GCC_BYTE_W-1:0] storage_q;
-  logic [           ADDR_W-1:0]                 write_pointer_q;
-  logic [           ADDR_W-1:0]                 read_pointer_q;
-  logic [          LEVEL_W-1:0]                 stored_q;
-  logic [          LEVEL_W-1:0]                 level;
-  logic                                         full;
-  logic                                         push;
-  logic                                         take;
-  logic                                         load;
+  // The pointers wrap at a power of two
+  if (DEPTH < 2 || DEPTH != (1 << ADDR_W)) begin : g_depth_check
+    $error("acf_gcc_rx_fifo expects a depth that is a power of two");
+  end
+
+  logic [  DEPTH-1:0][GCC_BYTE_W-1:0] storage_q;
+  logic [ ADDR_W-1:0]                 write_pointer_q;
+  logic [ ADDR_W-1:0]                 read_pointer_q;
+  logic [LEVEL_W-1:0]                 stored_q;
+  logic [LEVEL_W-1:0]                 level;
+  logic                               full;
+  logic                               push;
+  logic                               take;
+  logic                               load;
 
   // Count the byte on m_gcc as part of the level
   assign level = stored_q + LEVEL_W'(m_gcc_tvalid);
-  assign full = level == LEVEL_W'(GCC_RX_FIFO_DEPTH);
+  assign full = level == LEVEL_W'(DEPTH);
 
   // A read in the same cycle does not make room for the write
   assign push = write_valid & ~full & ~srst;
@@ -40,7 +47,7 @@ module acf_gcc_rx_fifo
 
   // Store bytes
   always_ff @(posedge clk) begin
-    for (int n = 0; n < GCC_RX_FIFO_DEPTH; n++) begin
+    for (int n = 0; n < DEPTH; n++) begin
       if (push && write_pointer_q == ADDR_W'(n)) begin
         storage_q[n] <= write_data;
       end
