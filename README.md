@@ -163,7 +163,7 @@ queue and cycle.
 
 | Issue | Reason |
 |---|---|
-| `cn_lock_offsets_0-47` in `make test`, and the four `cn_lock_offsets_*` ranges of `make regress`, fail and are flagged known | After an RX_SRST release the aligner can count a marker whose bits reached it in the last cycles of the reset, and then locks one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, 5 cycles after the marker sent in 27,256, where the model waits for the marker of cycle 27,576). The interface specification does not say whether a marker already in the aligner's search pipeline at the release counts, so neither the RTL nor the model has been changed. `rx_lock_offsets` checks seven offsets in the same way and could meet the case with another seed |
+| `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` stay flagged known until they are run again | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST and locked one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, where the model waits for the marker of cycle 27,576). The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. The `frame_aligner_*` tests pass with the change, but the top-level tests have not been run with it yet, so the flags are kept |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
