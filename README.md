@@ -49,7 +49,7 @@ and the Python packages and runs everything that CI runs.
 |---|---|
 | `make test` | Builds every testbench with line, branch and covergroup coverage and runs the test list `dv/tests/tests.txt` with fixed seeds, assertions on and random initial state |
 | `make coverage` | Merges the coverage of the last `make test` and checks 90% of the RTL's lines and branches, with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`) |
-| `make formal` | Proves with SymbiYosys that the syndrome queue and the client channel FIFO pass every entry once, in order, and within their depth. Each property is also a concurrent assertion in simulation |
+| `make formal` | Proves with SymbiYosys that the syndrome queue, the client channel FIFO and the receive and transmit GCC buffers pass every entry once, in order, and within their depth, then checks that each planted fault of `dv/formal/faults.tsv` makes its proof fail (see `dv/formal/README.md`). Each property is also a concurrent assertion in simulation |
 | `make regress` | Runs the long tests of `dv/tests/regress.txt`, outside CI: lock from all 1,280 offsets at the top level and lock held at 1e-2 for 210 frames |
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
@@ -181,14 +181,14 @@ every reset pin tied off fails the same check, with 1,109 errors.
 |---|---|
 | The top-level, decoding-core and window-memory tests have not been run since the reset release moved to the third cycle after `rst_n` rises | The change passed `make lint` and the three `ctl_*` tests. The testbenches now take the release cycle from the interface specification, and the checkers of the decoding core, the window memory and the receive timing take the staged resets, but the builds of `tb_top`, `tb_dec_core` and `tb_window_mem` had not finished, and `make elab` was not run for lack of memory |
 | `make gls` has run only its X checks, on seven units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_rx_deframer`, `acf_client_tx` and `acf_line_stage` were not finished. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
-| `cn_lock_offsets_0-47` in `make test`, and the four `cn_lock_offsets_*` ranges of `make regress`, fail and are flagged known | After an RX_SRST release the aligner can count a marker whose bits reached it in the last cycles of the reset, and then locks one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, 5 cycles after the marker sent in 27,256, where the model waits for the marker of cycle 27,576). The interface specification does not say whether a marker already in the aligner's search pipeline at the release counts, so neither the RTL nor the model has been changed. `rx_lock_offsets` checks seven offsets in the same way and could meet the case with another seed |
+| `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` stay flagged known until they are run again | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST and locked one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, where the model waits for the marker of cycle 27,576). The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. The `frame_aligner_*` tests pass with the change, but the top-level tests have not been run with it yet, so the flags are kept |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
 | `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, ran from the reset synchronizer through one inverter that drove 27,167 loads to `pready`, because nets between units are not buffered before placement and `pready` followed the synchronized reset. The RTL now drives `pready` from a flop of its own and releases the reset to each unit and to each subunit of the decoding core and the window memory through a register stage of its own, which moves the end of reset from the second to the third cycle after `rst_n` rises. The top has not been timed again since that change. The largest stage, the flip map's, drives about 11,800 reset pins of its 80 banks (147 each in the `acf_fm_bank` netlist), because the flip map passes one reset to all of them. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
 | `make pnr` is not built | Not started. Past 40,000 cells the flow has to run unit by unit or at reduced sizes, and no unit has been taken through it yet |
 | The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
-| Only the syndrome queue and the client channel FIFO are proved | The flip-map queues with their tail merge and the receive GCC FIFO are checked in simulation only. The GCC FIFO's depth comes from the package, so a proof at a small size needs a depth parameter first |
+| Only the syndrome queue, the client channel FIFO and the GCC buffers are proved | The flip-map queues with their tail merge are checked in simulation only |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
 | `.ci/run` takes about 37 minutes on 8 cores, against the aim of half an hour | Measured from a clean clone with an empty HOME: 2,227 s and about 189 CPU minutes, for 156 tests passed and 1 known failure, 28 mutants killed and 2 waived, coverage at 99.9% of lines and 99.7% of branches, and 2 proofs. Most of the time goes to the mutants of the top-level units, each of which rebuilds the top-level testbench, and they run two at a time after the tests have finished. On 2 cores the same work needs about 100 minutes, inside the two-hour limit with little margin |
