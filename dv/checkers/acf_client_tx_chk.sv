@@ -107,6 +107,11 @@ module acf_client_tx_chk
     info_valid |-> (info_sof == (info_word == '0)))
   else $error("sof not on word 0");
 
+  // Checked from the first edge out of reset, before checking_q rises
+  a_sof_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !edge_seen_q) !info_valid |-> !info_sof)
+  else $error("sof without valid");
+
   logic [WORD_IDX_W-1:0] next_word_q;
 
   always_ff @(posedge clk) begin

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Run the SymbiYosys proofs
+# Run the SymbiYosys proofs, or the planted faults that each proof must catch
 
 set -u
 cd "$(dirname "$0")/../.."
 
 build_dir=$(realpath -m "${BUILD_DIR:-build/formal}")
+mode=${1:-prove}
 mkdir -p "$build_dir"
 if ! command -v sby > /dev/null; then
   echo "formal: sby is not on PATH"
@@ -14,20 +15,69 @@ fi
 
 passed=0
 failed=0
-for job in dv/formal/*.sby; do
-  name=$(basename "$job" .sby)
-  log="$build_dir/$name.log"
-  # Run from the job's folder, because sby reads its file list relative to it
-  (cd dv/formal && timeout 600 sby -f "$name.sby" -d "$build_dir/$name") > "$log" 2>&1
-  if grep -q 'DONE (PASS, rc=0)' "$log"; then
-    passed=$((passed + 1))
-    echo "formal: $name proved ($(grep -o 'engine_0 ([^)]*) returned PASS' "$log" | head -1))"
-  else
-    failed=$((failed + 1))
-    echo "formal: $name FAILED, log $log"
-    grep -E 'Assert failed|ERROR|DONE' "$log" | head -5
-  fi
-done
+
+# Prove every job
+prove() {
+  local job name log
+  for job in dv/formal/*.sby; do
+    name=$(basename "$job" .sby)
+    log="$build_dir/$name.log"
+    echo "formal: proving $name"
+    # Run from the job's folder, because sby reads its file list relative to it
+    (cd dv/formal && timeout 900 sby -f "$name.sby" -d "$build_dir/$name") > "$log" 2>&1
+    if grep -q 'DONE (PASS, rc=0)' "$log"; then
+      passed=$((passed + 1))
+      echo "formal: $name proved ($(grep -o 'summary: engine_0 ([^)]*)[^,]*' "$log" | head -1 |
+        sed 's/summary: //'), $(grep -o 'Elapsed clock time[^(]*([0-9]*)' "$log" | grep -o '([0-9]*)' |
+        tr -d '()') s)"
+    else
+      failed=$((failed + 1))
+      echo "formal: $name FAILED, log $log"
+      grep -E 'Assert failed|ERROR|DONE' "$log" | head -5
+    fi
+  done
+}
+
+# Apply each row of faults.tsv to its own copy and expect its job to fail
+faults() {
+  local rows row job file old new fault copy log number=0
+  mapfile -t rows < <(grep -v '^#' dv/formal/faults.tsv)
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r job file old new fault <<< "$row"
+    number=$((number + 1))
+    copy="$build_dir/fault_$number"
+    log="$copy/sby.log"
+    rm -rf "$copy"
+    mkdir -p "$copy"
+    cp -r rtl dv "$copy/"
+    if ! python3 -c 'import sys
+path, old, new = sys.argv[1:4]
+text = open(path).read()
+if text.count(old + "\n") != 1:
+    sys.exit(1)
+open(path, "w").write(text.replace(old + "\n", new + "\n"))' "$copy/$file" "$old" "$new"; then
+      failed=$((failed + 1))
+      echo "formal: fault $number ($job) FAILED, $file does not hold its old text once"
+      continue
+    fi
+    (cd "$copy/dv/formal" && timeout 900 sby -f "$job.sby" -d "$copy/sby") > "$log" 2>&1
+    if grep -q -E 'DONE \(FAIL|returned FAIL' "$log"; then
+      passed=$((passed + 1))
+      echo "formal: fault $number caught by $job: $fault ($(grep -o -E 'Assert failed in [^ ]* [^ ]*|failed for induction|returned FAIL' "$log" | head -1))"
+      rm -rf "$copy"
+    else
+      failed=$((failed + 1))
+      echo "formal: fault $number NOT caught by $job: $fault, log $log"
+      grep -E 'ERROR|DONE' "$log" | head -3
+    fi
+  done
+}
+
+case "$mode" in
+  prove) prove ;;
+  faults) faults ;;
+  *) echo "usage: $0 [prove|faults]"; exit 2 ;;
+esac
 
 echo "formal: $passed passed, $failed failed"
 [[ $failed -eq 0 && $passed -gt 0 ]]

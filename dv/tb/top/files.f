@@ -17,6 +17,8 @@ dv/tb/dec_core/acf_iter_sched_bind.sv
 dv/checkers/acf_upd_path_chk.sv
 dv/checkers/acf_window_mem_chk.sv
 dv/tb/window_mem/acf_window_mem_bind.sv
+dv/checkers/acf_fm_bank_chk.sv
+dv/tb/window_mem/acf_fm_bank_bind.sv
 dv/checkers/acf_syn_inv_chk.sv
 dv/tb/dec_core/acf_syn_inv_bind.sv
 dv/checkers/acf_rx_timing_chk.sv

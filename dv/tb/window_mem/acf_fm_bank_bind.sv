@@ -1,0 +1,21 @@
+// Flip-map bank checker binding
+
+bind acf_fm_bank acf_fm_bank_chk u_fm_bank_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .bank_flush      (bank_flush),
+    .bank_port       (bank_port),
+    .bank_clear      (bank_clear),
+    .bank_clear_slot (bank_clear_slot),
+    .bank_out_read   (bank_out_read),
+    .bank_out_addr   (bank_out_addr),
+    .bank_state      (bank_state),
+    .bank_out_tag    (bank_out_tag),
+    .bank_out_forward(bank_out_forward),
+    .bank_ram_rdata  (bank_ram_rdata),
+    .bank_inflight   (bank_inflight),
+    .bank_ram_en     (bank_ram_en),
+    .bank_ram_we     (bank_ram_we),
+    .bank_ram_addr   (bank_ram_addr),
+    .watch_addr      ('0)
+);
