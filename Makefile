@@ -34,7 +34,7 @@ RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage regress elab formal vectors mutants unit-synth synth clean
+.PHONY: all lint test coverage regress elab formal formal-faults vectors mutants mutant-equiv unit-synth synth clean
 
 all: lint elab test
 
@@ -65,7 +65,11 @@ elab:
 
 # Prove the queue properties with SymbiYosys
 formal:
-	BUILD_DIR=$(BUILD_DIR)/formal dv/scripts/run_formal.sh
+	BUILD_DIR=$(BUILD_DIR)/formal dv/scripts/run_formal.sh prove
+
+# Plant the faults of dv/formal/faults.tsv in copies and expect each proof to fail
+formal-faults:
+	BUILD_DIR=$(BUILD_DIR)/formal_faults dv/scripts/run_formal.sh faults
 
 # Regenerate the galois vectors
 vectors:
@@ -74,6 +78,10 @@ vectors:
 # Run the mutants of the units whose tests pass
 mutants:
 	BUILD_DIR=$(BUILD_DIR)/mutants JOBS=$(JOBS) dv/scripts/mutants.sh run
+
+# Prove the waived mutants equivalent to the original RTL
+mutant-equiv:
+	BUILD_DIR=$(BUILD_DIR)/mutants dv/scripts/mutants.sh equiv
 
 # Synthesize one unit for ASAP7 and time it before placement
 unit-synth: $(call syn_boxes,$(UNIT))

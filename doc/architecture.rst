@@ -882,7 +882,12 @@ write-back and freed-set parts of the second. Each syndrome queue has a
 checker of its own (``acf_syn_queue_chk``) that holds a reference queue and
 asserts that entries leave in order, once each, within four cycles, and
 SymbiYosys proves the same properties for every input sequence
-(``make formal``). At the top level a further checker (``acf_rx_timing_chk``)
+(``make formal``), together with the drain of a queue fed only in the
+acceptance cycles of its slot. Each flip-map bank has a checker
+(``acf_fm_bank_chk``) that holds a reference queue of addresses and the XOR of
+every mask accepted for each word. It asserts the port order, the occupancy,
+the tail and that every output read returns that XOR, and SymbiYosys proves
+the same for any one word of a bank. At the top level a further checker (``acf_rx_timing_chk``)
 rebuilds the schedule from the generator writes, ``ctl_core_w`` and RX_SRST
 alone, and asserts in every cycle that each slot issues, is accepted and
 drains on time, that the window outputs the planned row pair, and that

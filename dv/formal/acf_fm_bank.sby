@@ -1,6 +1,8 @@
+# Proof by k-induction of depth 2 for one watched word at any address, on
+# mask bits 0 and 1 with the other bits of the RAM model read as zero
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
 smtbmc yices

@@ -1,3 +1,5 @@
+# Unbounded proof by PDR that the queue is empty in phase 52 of every slot,
+# with groups offered only in the acceptance cycles, phases 8 to 47
 [options]
 mode prove
 

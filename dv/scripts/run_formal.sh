@@ -40,10 +40,10 @@ prove() {
 
 # Apply each row of faults.tsv to its own copy and expect its job to fail
 faults() {
-  local rows row job file old new fault copy log number=0
+  local rows row job file old new fault depth copy log number=0
   mapfile -t rows < <(grep -v '^#' dv/formal/faults.tsv)
   for row in "${rows[@]}"; do
-    IFS=$'\t' read -r job file old new fault <<< "$row"
+    IFS=$'\t' read -r job file old new depth fault <<< "$row"
     number=$((number + 1))
     copy="$build_dir/fault_$number"
     log="$copy/sby.log"
@@ -59,6 +59,17 @@ open(path, "w").write(text.replace(old + "\n", new + "\n"))' "$copy/$file" "$old
       failed=$((failed + 1))
       echo "formal: fault $number ($job) FAILED, $file does not hold its old text once"
       continue
+    fi
+
+    # Look for a trace to the given depth when the proof is by induction, whose
+    # base case alone is too short to reach the fault
+    if [[ "$depth" != - ]]; then
+      python3 -c 'import re, sys
+path, depth = sys.argv[1:3]
+text = open(path).read()
+text = re.sub(r"^mode prove$", "mode bmc", text, flags=re.M)
+text = re.sub(r"^depth [0-9]+$", "depth " + depth, text, flags=re.M)
+open(path, "w").write(text)' "$copy/dv/formal/$job.sby" "$depth"
     fi
     (cd "$copy/dv/formal" && timeout 900 sby -f "$job.sby" -d "$copy/sby") > "$log" 2>&1
     if grep -q -E 'DONE \(FAIL|returned FAIL' "$log"; then

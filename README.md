@@ -49,11 +49,13 @@ and the Python packages and runs everything that CI runs.
 |---|---|
 | `make test` | Builds every testbench with line, branch and covergroup coverage and runs the test list `dv/tests/tests.txt` with fixed seeds, assertions on and random initial state |
 | `make coverage` | Merges the coverage of the last `make test` and checks 90% of the RTL's lines and branches, with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`) |
-| `make formal` | Proves with SymbiYosys that the syndrome queue and the client channel FIFO pass every entry once, in order, and within their depth. Each property is also a concurrent assertion in simulation |
+| `make formal` | Proves with SymbiYosys that the syndrome queue and the client channel FIFO pass every entry once, in order, and within their depth, that a syndrome queue fed only in phases 8 to 47 of each slot is empty in phase 52 (unbounded), and that a flip-map bank applies every accepted and merged mask to its word exactly once, keeps its entries in order and within its depth, and gives its RAM port to the output read, the in-flight write and the head read in that order (k-induction of depth 2). Each property is also a concurrent assertion in simulation |
+| `make formal-faults` | Plants the faults of `dv/formal/faults.tsv` in copies and checks that each proof fails on its fault |
 | `make regress` | Runs the long tests of `dv/tests/regress.txt`, outside CI: lock from all 1,280 offsets at the top level and lock held at 1e-2 for 210 frames |
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` of the units in `dv/mutants/active_units.txt` to copies and runs each against its test |
+| `make mutant-equiv` | Proves each mutant of `dv/mutants/waived.tsv` equivalent to the original RTL with a SymbiYosys miter |
 | `make vectors` | Regenerates the galois vectors in `dv/tests/cases/` |
 | `make unit-synth UNIT=... UNIT_LIST=...` | Synthesizes one unit for ASAP7 at the slow corner and times it at 3.0 ns |
 | `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times each at 3.0 ns. The top's timing takes about 20.5 GB. Outside CI |
@@ -170,7 +172,7 @@ queue and cycle.
 | `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, runs from the reset synchronizer through one inverter that drives 27,167 loads to `pready`, because nets between units are not buffered before placement, and `pready` follows the synchronized reset through logic. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
 | `make pnr` is not built | Not started. Past 40,000 cells the flow has to run unit by unit or at reduced sizes, and no unit has been taken through it yet |
 | The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
-| Only the syndrome queue and the client channel FIFO are proved | The flip-map queues with their tail merge and the receive GCC FIFO are checked in simulation only. The GCC FIFO's depth comes from the package, so a proof at a small size needs a depth parameter first |
+| The flip-map bank is proved on two mask bits of one watched word, and the receive GCC FIFO is not proved | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses. The GCC FIFO is checked in simulation only, because its depth comes from the package |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
 | `.ci/run` takes about 37 minutes on 8 cores, against the aim of half an hour | Measured from a clean clone with an empty HOME: 2,227 s and about 189 CPU minutes, for 156 tests passed and 1 known failure, 28 mutants killed and 2 waived, coverage at 99.9% of lines and 99.7% of branches, and 2 proofs. Most of the time goes to the mutants of the top-level units, each of which rebuilds the top-level testbench, and they run two at a time after the tests have finished. On 2 cores the same work needs about 100 minutes, inside the two-hour limit with little margin |
