@@ -236,8 +236,62 @@ run() {
   [[ $survived -eq 0 && $killed -gt 0 ]]
 }
 
+# Prove each waived row equivalent to the original with its SymbiYosys miter
+equiv() {
+  local rows passed=0 failed=0
+  mapfile -t rows < <(grep -v '^#' "$waived" | cut -f1)
+  mkdir -p "$build_dir"
+  build_dir=$(realpath "$build_dir")
+  if ! command -v sby > /dev/null; then
+    echo "mutants: sby is not on PATH"
+    echo "mutants: 0 passed, ${#rows[@]} failed"
+    return 1
+  fi
+  local id row unit file number class old new test copy module started
+  for id in "${rows[@]}"; do
+    started=$SECONDS
+    row=$(grep "^$id"$'\t' "$table")
+    IFS=$'\t' read -r id unit file number class old new test <<< "$row"
+    copy="$build_dir/equiv_$id"
+    if [[ ! -f "dv/mutants/equiv/$id.sby" ]]; then
+      echo "mutants: $id has no equivalence job dv/mutants/equiv/$id.sby"
+      failed=$((failed + 1))
+      continue
+    fi
+    make_copy "$copy"
+    if [[ "$(sed -n "${number}p" "$copy/$file")" != "$old" ]]; then
+      echo "mutants: $id line $file:$number no longer holds its old text"
+      failed=$((failed + 1))
+      continue
+    fi
+
+    # Give the mutated copy of the file its own module name
+    module=$(basename "$file" .sv)
+    mkdir -p "$copy/mutant"
+    python3 -c 'import re, sys
+path, number, new, module, out = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
+lines = open(path).read().split("\n")
+lines[number - 1] = new
+text = re.sub(r"^module " + module + r"\b", "module " + module + "_mutant", "\n".join(lines), flags=re.M)
+open(out, "w").write(text)' "$copy/$file" "$number" "$new" "$module" "$copy/mutant/${module}_mutant.sv"
+    echo "mutants: proving $id ($unit) equivalent"
+    (cd "$copy/dv/mutants/equiv" && timeout 1200 sby -f "$id.sby" -d "$copy/sby") > "$copy/sby.log" 2>&1
+    if grep -q 'DONE (PASS, rc=0)' "$copy/sby.log"; then
+      passed=$((passed + 1))
+      echo "mutants: $id proved equivalent in $((SECONDS - started)) s"
+    else
+      failed=$((failed + 1))
+      echo "mutants: $id NOT proved, log $copy/sby.log"
+      grep -E 'Assert failed|ERROR|DONE' "$copy/sby.log" | head -5
+    fi
+  done
+  echo "mutants: $passed passed, $failed failed"
+  [[ $failed -eq 0 && $passed -gt 0 ]]
+}
+
 case "${1:-}" in
   draw) draw ;;
   run) run ;;
-  *) echo "usage: $0 draw|run"; exit 2 ;;
+  equiv) equiv ;;
+  *) echo "usage: $0 draw|run|equiv"; exit 2 ;;
 esac

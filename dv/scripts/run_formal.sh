@@ -27,9 +27,8 @@ prove() {
     (cd dv/formal && timeout 900 sby -f "$name.sby" -d "$build_dir/$name") > "$log" 2>&1
     if grep -q 'DONE (PASS, rc=0)' "$log"; then
       passed=$((passed + 1))
-      echo "formal: $name proved ($(grep -o 'summary: engine_0 ([^)]*)[^,]*' "$log" | head -1 |
-        sed 's/summary: //'), $(grep -o 'Elapsed clock time[^(]*([0-9]*)' "$log" | grep -o '([0-9]*)' |
-        tr -d '()') s)"
+      echo "formal: $name proved ($(grep -o -E 'summary: engine_0 \([^)]*\) returned (PASS|pass for induction)' "$log" |
+        head -1 | sed 's/summary: //'), $(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$/\1/p' "$log") s)"
     else
       failed=$((failed + 1))
       echo "formal: $name FAILED, log $log"

@@ -1,0 +1,86 @@
+// Line stage miter of the original and a mutant
+
+module acf_line_stage_miter
+  import acf_pkg::*;
+  import acf_ctl_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        tx_srst,
+    input line_word_t                  encoder_line_word,
+    input logic       [    LINE_W-1:0] rx_line_data,
+    input logic                        ctl_line_prbs_gen_en,
+    input logic                        ctl_line_prbs_chk_en,
+    input logic                        ctl_line_loopback,
+    input logic                        ctl_line_err_ratio_en,
+    input logic       [ ERR_GAP_W-1:0] ctl_line_err_gap,
+    input logic                        ctl_line_err_burst_en,
+    input logic       [  CW_POS_W-1:0] ctl_line_burst_pos,
+    input logic       [  CW_POS_W-1:0] ctl_line_burst_len,
+    input logic       [WORD_IDX_W-1:0] ctl_line_burst_word
+);
+
+  logic [    LINE_W-1:0] original_tx_line_data;
+  logic [    LINE_W-1:0] original_line_align_data;
+  logic [LINE_CNT_W-1:0] original_line_ctl_prbs_err;
+  logic [    LINE_W-1:0] mutant_tx_line_data;
+  logic [    LINE_W-1:0] mutant_line_align_data;
+  logic [LINE_CNT_W-1:0] mutant_line_ctl_prbs_err;
+  logic                  started_q = 1'b0;
+
+  acf_line_stage original (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tx_srst              (tx_srst),
+      .encoder_line_word    (encoder_line_word),
+      .rx_line_data         (rx_line_data),
+      .ctl_line_prbs_gen_en (ctl_line_prbs_gen_en),
+      .ctl_line_prbs_chk_en (ctl_line_prbs_chk_en),
+      .ctl_line_loopback    (ctl_line_loopback),
+      .ctl_line_err_ratio_en(ctl_line_err_ratio_en),
+      .ctl_line_err_gap     (ctl_line_err_gap),
+      .ctl_line_err_burst_en(ctl_line_err_burst_en),
+      .ctl_line_burst_pos   (ctl_line_burst_pos),
+      .ctl_line_burst_len   (ctl_line_burst_len),
+      .ctl_line_burst_word  (ctl_line_burst_word),
+      .tx_line_data         (original_tx_line_data),
+      .line_align_data      (original_line_align_data),
+      .line_ctl_prbs_err    (original_line_ctl_prbs_err)
+  );
+
+  acf_line_stage_mutant mutant (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tx_srst              (tx_srst),
+      .encoder_line_word    (encoder_line_word),
+      .rx_line_data         (rx_line_data),
+      .ctl_line_prbs_gen_en (ctl_line_prbs_gen_en),
+      .ctl_line_prbs_chk_en (ctl_line_prbs_chk_en),
+      .ctl_line_loopback    (ctl_line_loopback),
+      .ctl_line_err_ratio_en(ctl_line_err_ratio_en),
+      .ctl_line_err_gap     (ctl_line_err_gap),
+      .ctl_line_err_burst_en(ctl_line_err_burst_en),
+      .ctl_line_burst_pos   (ctl_line_burst_pos),
+      .ctl_line_burst_len   (ctl_line_burst_len),
+      .ctl_line_burst_word  (ctl_line_burst_word),
+      .tx_line_data         (mutant_tx_line_data),
+      .line_align_data      (mutant_line_align_data),
+      .line_ctl_prbs_err    (mutant_line_ctl_prbs_err)
+  );
+
+  // Start in reset, and take the gap as the control unit's shadow passes it on
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb if (!started_q) assume (!rst_n);
+  always_comb assume (ctl_line_err_gap >= ERR_GAP_W'(ERR_GAP_MIN));
+
+  // Compare every output in every cycle after the reset
+  always_comb begin
+    if (started_q) begin
+      assert (original_tx_line_data == mutant_tx_line_data);
+      assert (original_line_align_data == mutant_line_align_data);
+      assert (original_line_ctl_prbs_err == mutant_line_ctl_prbs_err);
+    end
+  end
+
+endmodule

@@ -104,7 +104,7 @@ without grouping (214 s against 158 s), once per run.
 | M25 | rx_deframer | control | killed | `deframer_chan_relock`, `deframer_mode_errors` |
 | M26 | line_stage | data | waived | |
 | M27 | frame_aligner | control | killed | `frame_aligner_loss`, `frame_aligner_threshold` |
-| M28 | client_tx | control | waived | |
+| M28 | client_tx | control | killed | `tx_100g`, `tx_chan_change`, `tx_inactive` |
 | M29 | rx_deframer | control | killed | `deframer_gcc_drop` |
 | M30 | rx_deframer | data | killed | `deframer_lomf_directed`, `deframer_lomf_random` |
 | M31 | rx_deframer | data | killed | `deframer_reset_in_frame` |
@@ -141,7 +141,11 @@ the first frame's channelization is adopted at once. M56 loads the frame's
 bypass flag on every row pair except 0, which is only visible when FEC
 bypass changes inside a frame. `window_mem_bypass` drops bypass in the middle
 of every output frame and checks every row pair against the line data sent.
-M54 changes which word's uncorrectable flag labels a slot that ends exactly at
+M28 resets the transmit gearbox's sof flag to 1. Its valid flag resets to 0,
+so the framer ignores the sof, but the client adapter's port shows sof without
+valid until the first edge out of reset. The client adapter checker asserts
+that sof is low whenever valid is low (`a_sof_idle`), from the first edge out
+of reset, which every test of the row meets. M54 changes which word's uncorrectable flag labels a slot that ends exactly at
 the end of the first word of a cycle. That happens only for the last slot of a
 frame, so `rx_ratio_2e-3_w2`, which has frames flagged uncorrectable, catches
 it and `rx_clean_w2` cannot.
@@ -149,9 +153,12 @@ it and `rx_clean_w2` cannot.
 ## Waivers
 
 `waived.tsv` lists at most two waived mutants, each with the reason it cannot
-change the behaviour at the ports. M26 and M28 are waived by reasoning. No
-further waiver is possible, so a new survivor needs a new test or a proof
-of equivalence.
+change the behaviour at the ports. `make mutant-equiv` runs
+`dv/scripts/mutants.sh equiv`, which builds a copy of each waived row's file
+with the mutant under its own module name and proves the row's SymbiYosys
+miter `dv/mutants/equiv/<row>.sby`. A waived row without a miter, or whose
+proof fails or times out, fails the target. A new survivor needs a new test or
+a miter of its own.
 
 ## Rows that left the table
 
