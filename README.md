@@ -55,7 +55,7 @@ and the Python packages and runs everything that CI runs.
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` of the units in `dv/mutants/active_units.txt` to copies and runs each against its test |
-| `make mutant-equiv` | Proves each mutant of `dv/mutants/waived.tsv` equivalent to the original RTL with a SymbiYosys miter |
+| `make mutant-equiv` | Proves each mutant of `dv/mutants/waived.tsv` equivalent to the original RTL with a SymbiYosys miter. Outside CI, and it fails for M26 so far |
 | `make vectors` | Regenerates the galois vectors in `dv/tests/cases/` |
 | `make unit-synth UNIT=... UNIT_LIST=...` | Synthesizes one unit for ASAP7 at the slow corner and times it at 3.0 ns |
 | `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times each at 3.0 ns. The top's timing takes about 20.5 GB. Outside CI |
@@ -174,5 +174,5 @@ queue and cycle.
 | The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
 | The flip-map bank is proved on two mask bits of one watched word, and the receive GCC FIFO is not proved | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses. The GCC FIFO is checked in simulation only, because its depth comes from the package |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
-| M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |
+| M26 is waived as equivalent by reasoning, and M28 has not been run against its new check | `dv/mutants/waived.tsv` gives the reason for M26. Its miter (`make mutant-equiv`) passes the base case but not the induction step, see `dv/mutants/README.md`. M28 showed sof without valid at the client adapter's port, so it is no longer waived, and the client adapter checker now asserts that sof is low whenever valid is |
 | `.ci/run` takes about 37 minutes on 8 cores, against the aim of half an hour | Measured from a clean clone with an empty HOME: 2,227 s and about 189 CPU minutes, for 156 tests passed and 1 known failure, 28 mutants killed and 2 waived, coverage at 99.9% of lines and 99.7% of branches, and 2 proofs. Most of the time goes to the mutants of the top-level units, each of which rebuilds the top-level testbench, and they run two at a time after the tests have finished. On 2 cores the same work needs about 100 minutes, inside the two-hour limit with little margin |

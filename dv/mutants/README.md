@@ -104,7 +104,7 @@ without grouping (214 s against 158 s), once per run.
 | M25 | rx_deframer | control | killed | `deframer_chan_relock`, `deframer_mode_errors` |
 | M26 | line_stage | data | waived | |
 | M27 | frame_aligner | control | killed | `frame_aligner_loss`, `frame_aligner_threshold` |
-| M28 | client_tx | control | killed | `tx_100g`, `tx_chan_change`, `tx_inactive` |
+| M28 | client_tx | control | not run since `a_sof_idle` was added | |
 | M29 | rx_deframer | control | killed | `deframer_gcc_drop` |
 | M30 | rx_deframer | data | killed | `deframer_lomf_directed`, `deframer_lomf_random` |
 | M31 | rx_deframer | data | killed | `deframer_reset_in_frame` |
@@ -145,7 +145,7 @@ M28 resets the transmit gearbox's sof flag to 1. Its valid flag resets to 0,
 so the framer ignores the sof, but the client adapter's port shows sof without
 valid until the first edge out of reset. The client adapter checker asserts
 that sof is low whenever valid is low (`a_sof_idle`), from the first edge out
-of reset, which every test of the row meets. M54 changes which word's uncorrectable flag labels a slot that ends exactly at
+of reset, which every test of the row meets, so the row is no longer waived. M54 changes which word's uncorrectable flag labels a slot that ends exactly at
 the end of the first word of a cycle. That happens only for the last slot of a
 frame, so `rx_ratio_2e-3_w2`, which has frames flagged uncorrectable, catches
 it and `rx_clean_w2` cannot.
@@ -159,6 +159,14 @@ with the mutant under its own module name and proves the row's SymbiYosys
 miter `dv/mutants/equiv/<row>.sby`. A waived row without a miter, or whose
 proof fails or times out, fails the target. A new survivor needs a new test or
 a miter of its own.
+
+M26 is still waived by reasoning. Its miter passes the base case but not the
+induction step, because the registers that hold their own value (the
+settings, the frame's gap multiples, the output register) are not merged
+between the two copies, so the step starts them at different values. The
+miter needs an assumption that both copies start with the same values and an
+invariant that pairs each such register, and until then `make mutant-equiv`
+fails.
 
 ## Rows that left the table
 
