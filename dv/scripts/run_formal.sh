@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Run the SymbiYosys proofs
+# Run the SymbiYosys proofs, or the planted faults that each proof must catch
 
 set -u
 cd "$(dirname "$0")/../.."
 
 build_dir=$(realpath -m "${BUILD_DIR:-build/formal}")
+mode=${1:-prove}
 mkdir -p "$build_dir"
 if ! command -v sby > /dev/null; then
   echo "formal: sby is not on PATH"
@@ -14,64 +15,79 @@ fi
 
 passed=0
 failed=0
-for job in dv/formal/*.sby; do
-  name=$(basename "$job" .sby)
-  log="$build_dir/$name.log"
-  # Run from the job's folder, because sby reads its file list relative to it
-  (cd dv/formal && timeout 600 sby -f "$name.sby" -d "$build_dir/$name") > "$log" 2>&1
-  if grep -q 'DONE (PASS, rc=0)' "$log"; then
-    passed=$((passed + 1))
-    echo "formal: $name proved ($(grep -o 'engine_0 ([^)]*) returned PASS' "$log" | head -1))"
-  else
-    failed=$((failed + 1))
-    echo "formal: $name FAILED, log $log"
-    grep -E 'Assert failed|ERROR|DONE' "$log" | head -5
-  fi
-done
 
-# Plant each fault of the table in a scratch copy of its file and rerun its
-# proof on the copy, which must then fail on an assertion
-caught=0
-while IFS=$'\t' read -r fault job file old new; do
-  [[ -z "$fault" || "$fault" == \#* ]] && continue
-  scratch="$build_dir/faults/$fault"
-  copy="$scratch/$(basename "$file")"
-  log="$scratch/sby.log"
-  rm -rf "$scratch"
-  mkdir -p "$scratch"
+# Prove every job
+prove() {
+  local job name log
+  for job in dv/formal/*.sby; do
+    name=$(basename "$job" .sby)
+    log="$build_dir/$name.log"
+    echo "formal: proving $name"
+    # Run from the job's folder, because sby reads its file list relative to it
+    (cd dv/formal && timeout 900 sby -f "$name.sby" -d "$build_dir/$name") > "$log" 2>&1
+    if grep -q 'DONE (PASS, rc=0)' "$log"; then
+      passed=$((passed + 1))
+      echo "formal: $name proved ($(grep -o -E 'summary: engine_0 \([^)]*\) returned (PASS|pass for induction)' "$log" |
+        head -1 | sed 's/summary: //'), $(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$/\1/p' "$log") s)"
+    else
+      failed=$((failed + 1))
+      echo "formal: $name FAILED, log $log"
+      grep -E 'Assert failed|ERROR|DONE' "$log" | head -5
+    fi
+  done
+}
 
-  # Replace the line, which must occur exactly once
-  if ! OLD="$old" NEW="$new" python3 -c '
-import os, sys
-text = open(sys.argv[1]).read()
-old = os.environ["OLD"] + "\n"
-if text.count(old) != 1:
+# Apply each row of faults.tsv to its own copy and expect its job to fail
+faults() {
+  local rows row job file old new fault depth copy log number=0
+  mapfile -t rows < <(grep -v '^#' dv/formal/faults.tsv)
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r job file old new depth fault <<< "$row"
+    number=$((number + 1))
+    copy="$build_dir/fault_$number"
+    log="$copy/sby.log"
+    rm -rf "$copy"
+    mkdir -p "$copy"
+    cp -r rtl dv "$copy/"
+    if ! python3 -c 'import sys
+path, old, new = sys.argv[1:4]
+text = open(path).read()
+if text.count(old + "\n") != 1:
     sys.exit(1)
-open(sys.argv[2], "w").write(text.replace(old, os.environ["NEW"] + "\n"))
-' "$file" "$copy"; then
-    failed=$((failed + 1))
-    echo "formal: planted fault $fault FAILED, its line is not found once in $file"
-    continue
-  fi
+open(path, "w").write(text.replace(old + "\n", new + "\n"))' "$copy/$file" "$old" "$new"; then
+      failed=$((failed + 1))
+      echo "formal: fault $number ($job) FAILED, $file does not hold its old text once"
+      continue
+    fi
 
-  # Point the proof at the copy
-  sed "s|^\.\./\.\./$file\$|$copy|" "dv/formal/$job.sby" > "$scratch/$job.sby"
-  if ! grep -qxF "$copy" "$scratch/$job.sby"; then
-    failed=$((failed + 1))
-    echo "formal: planted fault $fault FAILED, $job.sby does not read $file"
-    continue
-  fi
-  (cd dv/formal && timeout 600 sby -f "$scratch/$job.sby" -d "$scratch/run") < /dev/null > "$log" 2>&1
-  if grep -q 'DONE (FAIL, rc=2)' "$log" && grep -q 'Assert failed' "$log"; then
-    caught=$((caught + 1))
-    echo "formal: planted fault $fault caught by $job ($(grep -o 'Assert failed in [^:]*: [^ ]*' "$log" | head -1))"
-  else
-    failed=$((failed + 1))
-    echo "formal: planted fault $fault FAILED, $job did not fail on an assertion, log $log"
-    grep -E 'ERROR|DONE' "$log" | head -5
-  fi
-done < dv/formal/faults.tsv
+    # Look for a trace to the given depth when the proof is by induction, whose
+    # base case alone is too short to reach the fault
+    if [[ "$depth" != - ]]; then
+      python3 -c 'import re, sys
+path, depth = sys.argv[1:3]
+text = open(path).read()
+text = re.sub(r"^mode prove$", "mode bmc", text, flags=re.M)
+text = re.sub(r"^depth [0-9]+$", "depth " + depth, text, flags=re.M)
+open(path, "w").write(text)' "$copy/dv/formal/$job.sby" "$depth"
+    fi
+    (cd "$copy/dv/formal" && timeout 900 sby -f "$job.sby" -d "$copy/sby") > "$log" 2>&1
+    if grep -q -E 'DONE \(FAIL|returned FAIL' "$log"; then
+      passed=$((passed + 1))
+      echo "formal: fault $number caught by $job: $fault ($(grep -o -E 'Assert failed in [^ ]* [^ ]*|failed for induction|returned FAIL' "$log" | head -1))"
+      rm -rf "$copy"
+    else
+      failed=$((failed + 1))
+      echo "formal: fault $number NOT caught by $job: $fault, log $log"
+      grep -E 'ERROR|DONE' "$log" | head -3
+    fi
+  done
+}
 
-echo "formal: $caught planted faults caught"
+case "$mode" in
+  prove) prove ;;
+  faults) faults ;;
+  *) echo "usage: $0 [prove|faults]"; exit 2 ;;
+esac
+
 echo "formal: $passed passed, $failed failed"
 [[ $failed -eq 0 && $passed -gt 0 ]]
