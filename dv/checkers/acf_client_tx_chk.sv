@@ -122,6 +122,16 @@ module acf_client_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n || !checking_q) (info_valid && !tx_srst) |=> info_valid)
   else $error("transmit stream stopped outside reset");
 
+  // Channelization change and inactive channels
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_cover
+    c_flush_full_fifo :
+    cover property (@(posedge clk) disable iff (!rst_n) fifo_clear[ch] && fifo_count[ch] == 2'd2);
+  end
+
+  c_inactive_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_client_tvalid && s_client_tready && !active_q[s_client_tdest]);
+
 endmodule
 
 bind acf_client_tx acf_client_tx_chk u_client_tx_chk (

@@ -184,6 +184,10 @@ module acf_ctl_chk
   a_framer_bei_out_of_frame :
   assert property (!align_ctl_in_frame || ctl_rx_srst |=> ctl_framer_bei == '0);
 
+  // Receive limits loaded while the receiver hunts
+  c_limit_load_out_of_frame :
+  cover property ($changed(ctl_align_limit) && !$past(align_ctl_in_frame));
+
 endmodule
 
 bind acf_ctl acf_ctl_chk u_acf_ctl_chk (

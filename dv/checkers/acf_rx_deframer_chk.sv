@@ -91,6 +91,32 @@ module acf_rx_deframer_chk
   a_chan_defined :
   assert property (@(posedge clk) disable iff (!rst_n) deframer_client_chan != CHAN_RSVD);
 
+  // Channelization switches, the first after a lock included
+  int   window_idle_q;
+  logic first_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_idle_q <= WORDS_PER_FRAME;
+      first_frame_q <= 1'b0;
+    end else begin
+      if (window_valid) window_idle_q <= 0;
+      else if (window_idle_q < WORDS_PER_FRAME) window_idle_q <= window_idle_q + 1;
+      if (window_valid && window_word == '0) first_frame_q <= window_idle_q >= WORDS_PER_FRAME;
+    end
+  end
+
+  c_chan_switch :
+  cover property (@(posedge clk) disable iff (!rst_n || rx_srst) $changed(deframer_client_chan));
+
+  c_chan_adopt_first_frame :
+  cover property (@(posedge clk) disable iff (!rst_n || rx_srst)
+      $changed(deframer_client_chan) && first_frame_q);
+
+  // GCC byte held through a soft reset
+  c_gcc_held_in_srst :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_srst && m_gcc_tvalid && !m_gcc_tready);
+
 endmodule
 
 bind acf_rx_deframer acf_rx_deframer_chk u_chk (

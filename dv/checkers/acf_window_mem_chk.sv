@@ -72,6 +72,7 @@ module acf_window_mem_chk
   int    model_occ      [  FM_BANKS];
   addr_t model_addr     [  FM_BANKS] [MODEL_SLOTS];
   bit    model_inflight [  FM_BANKS];
+  int    model_rmw_age  [  FM_BANKS];
   addr_t model_rmw_addr [  FM_BANKS];
   mask_t model_word     [  FM_BANKS] [   FM_WORDS];
   bit    expect_valid   [PAIR_SLOTS];
@@ -109,6 +110,7 @@ module acf_window_mem_chk
       foreach (model_occ[bank]) begin
         model_occ[bank] = 0;
         model_inflight[bank] = 1'b0;
+        model_rmw_age[bank] = 0;
         foreach (model_word[bank][word]) model_word[bank][word] = '0;
       end
       expect_valid = '{default: 1'b0};
@@ -178,6 +180,16 @@ module acf_window_mem_chk
           if (queued_hits >= 1) cover_queued++;
           if (queued_hits >= 2) cover_repeated++;
           if (model_inflight[bank] && model_rmw_addr[bank] == out_addr) cover_inflight++;
+
+          // Name the forwarding cases of the test plan
+          c_forward_queued :
+          cover (queued_hits >= 1);
+          c_forward_two_entries :
+          cover (queued_hits >= 2);
+          c_forward_inflight_1 :
+          cover (model_inflight[bank] && model_rmw_addr[bank] == out_addr && model_rmw_age[bank] == 1);
+          c_forward_inflight_2 :
+          cover (model_inflight[bank] && model_rmw_addr[bank] == out_addr && model_rmw_age[bank] >= 2);
         end
 
         // Queue state shown to acceptance
@@ -251,8 +263,10 @@ module acf_window_mem_chk
         end else begin
           // Retire the write and start the next one
           if (write) model_inflight[bank] = 1'b0;
+          if (model_inflight[bank]) model_rmw_age[bank]++;
           if (pop) begin
             model_inflight[bank] = 1'b1;
+            model_rmw_age[bank] = 1;
             model_rmw_addr[bank] = model_addr[bank][0];
             for (int e = 1; e < MODEL_SLOTS; e++) begin
               model_addr[bank][e-1] = model_addr[bank][e];

@@ -13,7 +13,9 @@ def parse_points(path):
         for text in data:
             match = re.match(r"C '(.*)' (\d+)\s*$", text)
             if not match:
-                continue
+                if text.startswith("#") or not text.strip():
+                    continue
+                sys.exit(f"coverage: {path}: unparsed line {text.strip()[:80]}")
             fields = {}
             for item in match.group(1).split("\x01"):
                 if "\x02" in item:
@@ -44,23 +46,64 @@ def read_exclusions(path):
             if not text or text.startswith("#"):
                 continue
             fields = text.split(None, 3)
-            if len(fields) < 4 or fields[2] not in ("line", "branch", "all"):
-                sys.exit(f"coverage: {path}:{number}: expected file, lines, kind (line, branch or all) and a reason")
-            low, _, high = fields[1].partition("-")
-            exclusions.append({
+            if len(fields) < 4 or fields[2] not in ("line", "branch", "all", "cover", "bin"):
+                sys.exit(f"coverage: {path}:{number}: expected file, lines or point name, "
+                         "kind (line, branch, all, cover or bin) and a reason")
+            entry = {
                 "file": fields[0],
-                "low": int(low),
-                "high": int(high or low),
                 "kind": fields[2],
                 "reason": fields[3],
                 "where": f"{path}:{number}",
                 "used": 0,
-            })
+            }
+            if fields[2] in ("cover", "bin"):
+                entry["name"] = fields[1]
+            else:
+                low, _, high = fields[1].partition("-")
+                if not (low.isdigit() and (high or low).isdigit()):
+                    sys.exit(f"coverage: {path}:{number}: expected a line or a range of lines")
+                entry["low"] = int(low)
+                entry["high"] = int(high or low)
+            exclusions.append(entry)
     return exclusions
+
+
+def excluded_point(exclusions, file, name, kind):
+    for entry in exclusions:
+        if entry["kind"] == kind and entry["file"] == file and entry["name"] == name:
+            entry["used"] += 1
+            return entry
+    return None
+
+
+# Name a cover property by file and label, and a bin by its group path
+def user_point_key(point):
+    if point.get("t") == "covergroup":
+        group, _, item = point.get("h", "").replace("__vlAnonCG_", "").rpartition(".")
+        return point.get("f", ""), group, item
+    return point.get("f", ""), point.get("o", ""), ""
+
+
+# Read the cover properties that one test hit
+def read_user_hits(path):
+    hits = set()
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for text in data:
+            if "\x01t\x02user\x01" not in text:
+                continue
+            match = re.match(r"C '(.*)' (\d+)\s*$", text)
+            if not match:
+                sys.exit(f"coverage: {path}: unparsed cover record {text.strip()[:80]}")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            if int(match.group(2)):
+                hits.add((fields.get("f", ""), fields.get("o", "")))
+    return hits
 
 
 def excluded(exclusions, file, line, kind):
     for entry in exclusions:
+        if entry["kind"] in ("cover", "bin"):
+            continue
         if entry["file"] == file and entry["low"] <= line <= entry["high"] and entry["kind"] in (kind, "all"):
             entry["used"] += 1
             return True
@@ -81,6 +124,9 @@ def main():
     parser.add_argument("--missed", required=True)
     parser.add_argument("--bins", required=True)
     parser.add_argument("--sources", help="file list of the design, to name files without points")
+    parser.add_argument("--covers", required=True, help="report of the cover properties")
+    parser.add_argument("--tests", nargs="*", default=[],
+                        help="data files of the single tests, to name the tests that hit each cover property")
     args = parser.parse_args()
 
     points = parse_points(args.data)
@@ -94,7 +140,7 @@ def main():
     for point in points:
         file = point.get("f", "")
         kind = point.get("t", "")
-        if kind == "covergroup":
+        if kind in ("covergroup", "user"):
             user_points.append(point)
             continue
         if not file.startswith(args.prefix):
@@ -173,29 +219,81 @@ def main():
                 for position in missed[file]:
                     report.write(f"  {position}\n")
 
-    # Report the covergroup bins per coverpoint and cross
+    # Report the covergroup bins per coverpoint and cross, and fail on an empty bin
+    # that has no exclusion
     failed = 0
-    groups = defaultdict(list)
+    groups = defaultdict(dict)
+    properties = defaultdict(int)
     for point in user_points:
+        if point.get("t") == "user":
+            file, name, _ = user_point_key(point)
+            if not file or not name:
+                print(f"coverage: cover record without a file or label: {point['record'].strip()[:80]}")
+                failed = 1
+                continue
+            properties[(file, name)] += point["count"]
+            continue
         if point.get("bin_type") in ("ignore", "illegal", "default"):
             continue
-        group, _, item = point.get("h", "").replace("__vlAnonCG_", "").rpartition(".")
-        groups[(point.get("f", ""), group)].append((item, point["count"]))
+        file, group, item = user_point_key(point)
+        groups[(file, group)][item] = groups[(file, group)].get(item, 0) + point["count"]
+    unhit = 0
     with open(args.bins, "w", encoding="utf-8") as report:
         if not groups:
             print("coverage: no covergroup bin in the data")
             report.write("no covergroup bin in the data\n")
+            failed = 1
         for (file, group), bins in sorted(groups.items()):
-            hit = sum(1 for _, count in bins if count)
+            hit = sum(1 for count in bins.values() if count)
             print(f"coverage: {file} {group}: {hit} of {len(bins)} bins hit")
             report.write(f"{file} {group}: {hit} of {len(bins)} bins hit\n")
-            for item, count in bins:
-                report.write(f"  {item} {count}\n")
+            for item, count in bins.items():
+                note = ""
+                if not count:
+                    entry = excluded_point(exclusions, file, f"{group.rpartition('::')[2]}.{item}", "bin")
+                    if entry:
+                        note = f"  excluded: {entry['reason']}"
+                    else:
+                        note = "  EMPTY"
+                        unhit += 1
+                        print(f"coverage: empty bin {file} {group}.{item} has no exclusion")
+                report.write(f"  {item} {count}{note}\n")
 
-    # Flag exclusions that match nothing, since the source has moved under them
+    # Report every cover property with the tests that hit it
+    test_hits = {}
+    for path in args.tests:
+        test_hits[path.rpartition("/")[2].removesuffix(".dat")] = read_user_hits(path)
+    with open(args.covers, "w", encoding="utf-8") as report:
+        if not properties:
+            print("coverage: no cover property in the data")
+            report.write("no cover property in the data\n")
+            failed = 1
+        for (file, name), count in sorted(properties.items()):
+            tests = sorted(test for test, hits in test_hits.items() if (file, name) in hits)
+            note = ""
+            if not count:
+                entry = excluded_point(exclusions, file, name, "cover")
+                if entry:
+                    note = f"  excluded: {entry['reason']}"
+                else:
+                    note = "  NOT HIT"
+                    unhit += 1
+                    print(f"coverage: cover property {file} {name} not hit and has no exclusion")
+            report.write(f"{file} {name} {count}{note}\n")
+            if tests:
+                report.write(f"  hit by {' '.join(tests)}\n")
+        hit = sum(1 for count in properties.values() if count)
+        print(f"coverage: {hit} of {len(properties)} cover properties hit")
+    if unhit:
+        print(f"coverage: {unhit} cover properties and bins not hit and not excluded")
+        failed = 1
+
+    # Flag exclusions that match nothing, since the source has moved under them or the
+    # excluded cover point is now hit
     for entry in exclusions:
         if not entry["used"]:
-            print(f"coverage: exclusion at {entry['where']} matches no point of {entry['file']}")
+            what = "unhit cover point or bin" if entry["kind"] in ("cover", "bin") else "point"
+            print(f"coverage: exclusion at {entry['where']} matches no {what} of {entry['file']}")
             failed = 1
 
     print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, limit {args.limit:.0f}%")

@@ -44,7 +44,7 @@ if ! verilator_coverage --write "$build_dir/merged.dat" "${data_files[@]}"; then
   exit 1
 fi
 
-# Count the RTL lines and branches, and read the covergroup bins
+# Count the RTL lines and branches, and read the covergroup bins and cover properties
 python3 dv/scripts/coverage_report.py \
   --data "$build_dir/merged.dat" \
   --exclusions "$exclusions" \
@@ -52,6 +52,8 @@ python3 dv/scripts/coverage_report.py \
   --rtl-data "$build_dir/rtl.dat" \
   --missed "$build_dir/missed.txt" \
   --bins "$build_dir/bins.txt" \
+  --covers "$build_dir/covers.txt" \
+  --tests "${data_files[@]}" \
   --sources rtl/acf.f | tee "$build_dir/summary.txt"
 status=${PIPESTATUS[0]}
 
@@ -62,7 +64,8 @@ if ! verilator_coverage --annotate "$build_dir/annotated" --annotate-min 1 "$bui
   status=1
 fi
 echo "coverage: table in $build_dir/summary.txt, missed points in $build_dir/missed.txt,"
-echo "coverage: bins in $build_dir/bins.txt, annotated sources in $build_dir/annotated"
+echo "coverage: bins in $build_dir/bins.txt, cover properties and their tests in $build_dir/covers.txt,"
+echo "coverage: annotated sources in $build_dir/annotated"
 
 if [[ $missing -ne 0 ]]; then
   status=1

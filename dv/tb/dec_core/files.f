@@ -17,6 +17,8 @@ dv/checkers/acf_window_mem_chk.sv
 dv/tb/window_mem/acf_window_mem_bind.sv
 dv/checkers/acf_syn_inv_chk.sv
 dv/tb/dec_core/acf_syn_inv_bind.sv
+dv/checkers/acf_dec_core_cov.sv
+dv/tb/dec_core/acf_dec_core_cov_bind.sv
 dv/checkers/acf_syn_queue_chk.sv
 dv/tb/dec_core/acf_syn_queue_bind.sv
 +incdir+dv/tb/dec_core

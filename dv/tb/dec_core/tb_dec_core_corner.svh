@@ -14,6 +14,7 @@
   int planned_applied = -1;
   bit slot0_in_catchup;
   bit check_unfit;
+  bit check_no_deferral;
 
   // Block flags and counts at the core output
   bit flag_core[int];
@@ -226,6 +227,20 @@
     planned_residual = '{2: 1, 3: 0, 6: 0, 7: 0, 10: 0, 12: 0};
   endfunction
 
+  // Line errors every 1,280 bits in four blocks, then a 16-row column burst in one issue cycle
+  function automatic void plan_columns(ref test_config_t config_value);
+    config_value = make_config(2);
+    config_value.out_frames = 11;
+
+    // Put one error at column 639 of every odd row, as ERR_GAP = 1280 does
+    for (int block = 2; block <= 5; block++)
+      for (int row = 1; row < ROW_W; row += 2) add_error(config_value, block, row, ROW_W - 1);
+
+    // Put the column burst on rows 16i to 16i + 15, which one issue cycle decodes
+    for (int row = 3 * LANES; row < 4 * LANES; row++) add_error(config_value, 8, row, 250);
+    check_no_deferral = 1;
+  endfunction
+
   // Five errors in one row that the component decoder takes for three, one in a parity column
   function automatic bit find_miscorrection(acf_rx_random random, input bit with_last,
                                             output int errors[5], output decode_result_t result);
@@ -313,6 +328,7 @@
   function automatic bit corner_config(string name, ref test_config_t config_value,
                                        ref bit clean);
     check_unfit = 0;
+    check_no_deferral = 0;
     slot0_in_catchup = 0;
     planned_applied = -1;
     case (name)
@@ -323,6 +339,10 @@
       end
       "accept_w2": plan_accept(config_value);
       "burst_16_adjacent_w2": plan_bursts(config_value);
+      "column_w2": begin
+        plan_columns(config_value);
+        clean = 1;
+      end
       "miscorrect_w2": begin
         plan_miscorrect(config_value);
         clean = 1;
@@ -420,6 +440,10 @@
                             planned_deferred, deferred_events));
       report.check(deferred_events == planned_deferred, "deferrals differ from the plan");
     end
+    if (check_no_deferral)
+      report.check(deferred_dut == 0 && deferred_model == 0, $sformatf(
+                   "%0d lanes deferred in the core and %0d in the model, expected none",
+                   deferred_dut, deferred_model));
     if (check_unfit) begin
       report.note($sformatf(
                   "model groups that did not fit: syndrome %0d by port and %0d by depth, flip map %0d by port and %0d by depth",

@@ -19,6 +19,8 @@ dv/checkers/acf_window_mem_chk.sv
 dv/tb/window_mem/acf_window_mem_bind.sv
 dv/checkers/acf_syn_inv_chk.sv
 dv/tb/dec_core/acf_syn_inv_bind.sv
+dv/checkers/acf_dec_core_cov.sv
+dv/tb/dec_core/acf_dec_core_cov_bind.sv
 dv/checkers/acf_rx_timing_chk.sv
 dv/tb/top/acf_top_binds.sv
 dv/checkers/acf_syn_queue_chk.sv

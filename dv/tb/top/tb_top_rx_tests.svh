@@ -862,6 +862,54 @@
                      "the model left a burst uncorrected or deferred a lane");
   endtask
 
+  // Row bursts of 16, 96 and 640 bits in every other block at one W
+  task automatic test_rx_bursts(int w);
+    int window;
+    int mode;
+    int lengths[3];
+    window = w;
+    lengths = '{16, 96, 640};
+    watchdog_cycles = (16 + w + 12) * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          burst_length == lengths[0];
+          burst_blocks == 1;
+          gcc_overflow == 0;
+        } == 0)
+      env.abort("scenario constraints failed");
+    mode = rx_env.scenario.chan;
+    start_e2e(rx_env.scenario, w);
+    rx_env.scoreboard.check_latency = 1'b1;
+    place_bursts(rx_env.scenario);
+
+    // Place the longer bursts two frames apart, so that no two share adjacent blocks
+    for (int i = 1; i < 3; i++) begin
+      env.wait_frames(2);
+      if (rx_env.scenario.randomize() with {
+            w == window;
+            chan == mode;
+            burst_length == lengths[i];
+            burst_blocks == 1;
+            gcc_overflow == 0;
+          } == 0)
+        env.abort("scenario constraints failed");
+      apply_scenario(rx_env.scenario);
+      place_bursts(rx_env.scenario);
+    end
+    wait_output_frames(2, (w + 8) * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    wait_output_frames(4, 8 * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    finish_e2e(1'b1, 1);
+    env.report.check(line.burst_bits == lengths[0] + lengths[1] + lengths[2], $sformatf(
+                     "%0d burst bits sent, expected %0d", line.burst_bits,
+                     lengths[0] + lengths[1] + lengths[2]));
+    env.report.check(rx_env.predictor.uncorr_frames == 0 && rx_env.predictor.deferred.size() == 0,
+                     "the model left a burst uncorrected or deferred a lane");
+  endtask
+
   // Lock, loss of frame and re-lock, and a receive reset, at an error ratio
   task automatic test_rx_relock(int code);
     int w;
@@ -1155,7 +1203,7 @@
                      rx_env.predictor.model.core.catchup_frames));
   endtask
 
-  // Parse a test name of the form rx_ratio_<r>_w<W> or rx_burst_<L>_w<W>
+  // Parse a test name of the form rx_ratio_<r>_w<W>, rx_burst_<L>_w<W> or rx_bursts_w<W>
   function automatic int name_w(string name);
     return name.getc(name.len() - 1) - "0";
   endfunction
@@ -1195,6 +1243,8 @@
       test_rx_ratio(name_ratio(name), name_w(name));
     end else if (name.len() > 9 && name.substr(0, 8) == "rx_burst_") begin
       test_rx_burst(name_burst(name), name_w(name));
+    end else if (name.len() > 10 && name.substr(0, 9) == "rx_bursts_") begin
+      test_rx_bursts(name_w(name));
     end else begin
       case (name)
         "rx_lock_offsets": test_rx_lock_offsets();

@@ -40,10 +40,14 @@ onto source positions, so a line counts as run when any instance ran it.
 | Line | A source line spanned by a Verilator line or branch point. It is run when any point that spans it was hit, which is the definition of the lcov export of `verilator_coverage` |
 | Branch | One arm of an `if`, `case` or conditional operator (`?:`). It is taken when its point was hit |
 | Bin | One bin of a covergroup in a testbench scenario class |
+| Cover property | One `cover property` or immediate `cover` of a bound checker, summed over its instances |
 
 The check fails when the line or branch total is below 90%, when a test that
-passed left no data file, when no test result exists, or when an exclusion
-matches no coverage point. A test that failed is reported and its data, if
+passed left no data file, when no test result exists, when a line of a data
+file cannot be parsed, when a cover property or a bin was never hit and has no
+exclusion, or when an exclusion matches no coverage point. Cover properties
+and bins are only complete over the whole test list, so a run of a few tests
+fails on the points that other tests hit. A test that failed is reported and its data, if
 any, is still merged.
 
 ## Outputs
@@ -53,13 +57,58 @@ any, is still merged.
 | `summary.txt` | Lines and branches per RTL file and in total, marking files below the limit |
 | `missed.txt` | Every line and branch arm that no test reached, per file |
 | `bins.txt` | Every covergroup with its hit and empty bins |
+| `covers.txt` | Every cover property with its hit count and the tests that hit it |
 | `annotated/` | The RTL sources with the hit count of each point, a `%` or `~` marking points below one hit |
 | `merged.dat`, `rtl.dat` | Merged data of all tests, and of the RTL alone |
+
+## Cover points of the test plan
+
+Each case of the decoding-core test plan in the architecture document and each
+row of the design review has at least one cover point. The core's points are
+in `acf_dec_core_cov`, bound to `acf_dec_core` in the decoding-core testbench
+and in the top-level testbench. It watches the scheduler, the acceptance cycle
+and the queues through the signals that the other core checkers already read.
+The forwarding cases are immediate covers in the window memory checker's
+queue model. The points of the transmit path, the deframer and the shadow
+registers are in their own checkers, and the burst lengths by W are bins of
+the receive scenario covergroup.
+
+| Case | Cover points |
+|---|---|
+| Row bursts, DR-1 | `c_syn_group_8_backward`, and the `window_burst` cross of `scenario_cg` |
+| In-flight forward, DR-2 | `c_forward_inflight_1`, `c_forward_inflight_2`, `c_forward_queued` |
+| Retiring set, DR-3 | `c_uncorr_frame_out`, `c_uncorr_count` |
+| Lock and re-lock, DR-4 | `c_primer_flip`, `c_relock_primer` |
+| W sequences, DR-5 | `c_w_drop_6_2`, `c_w_drop_6_5`, `c_w_drop_4_2`, `c_w_grow`, `c_w_grow_in_catchup`, `c_catchup_pairs` |
+| Shrink with failures, SR-3 | `c_close_five`, `c_uncorr_dropped_block` |
+| Correction during catch-up, SR-4 | `c_slot0_backward_in_catchup` |
+| Full queues and port limits, SR-5, AR-5, AR-6 | `c_syn_port_limit`, `c_syn_free_one`, `c_fm_pair_split`, `c_forward_fm_deferred`, `c_lanes_01_fm_full`, `c_primer_in_deferred_lane`, `c_deferred_four`, `c_slot0_deferred_backward` |
+| Column patterns, AR-1 | `c_syn_group_8_forward` |
+| Tail merge, AR-2 | `c_fm_merge_popping`, `c_fm_tail_append_popping`, `c_fm_merge_below_append`, `c_forward_two_entries` |
+| Loss of frame and reset | `c_flush_srst_in_frame`, `c_flush_lof_in_frame` |
+| DR-6 | `c_chan_switch` in the deframer checker |
+| DR-7 | `c_flush_full_fifo`, `c_inactive_drop` in the client adapter checker |
+| DR-8 | `c_gcc_held_in_srst` in the deframer checker |
+| SR-1 | `c_chan_adopt_first_frame` in the deframer checker |
+| SR-2 | `c_limit_load_out_of_frame` in the control checker |
+| AR-3 | `c_dropped_flip` |
+| AR-4 | `c_accept_and_defer` |
+| AR-7 | `c_deferred_one_cycle` |
+| AR-8 | `c_commit_last_phase`, a commit in the last cycle that the slot budget allows |
+
+A group of eight or more accepted flips into one syndrome word comes from a
+row burst (backward) or from a column pattern (forward). A forward flip
+deferred while its syndrome group has rank 0 and its queue has room was
+deferred by its flip-map group. Catch-up is taken as a second row pair at the
+window output within the last two frames.
 
 ## Exclusions
 
 `dv/coverage/exclusions.txt` holds one exclusion per line: the file, a line
-or a range of lines, the kind (`line`, `branch` or `all`) and the reason.
+or a range of lines, the kind (`line`, `branch` or `all`) and the reason. A
+cover property is excluded by its file, its label and the kind `cover`, and a
+bin by its file, its path below the class (`scenario_cg.window_burst.<bin>`)
+and the kind `bin`.
 Every exclusion must give a reason that holds for the design as it will be
 taped out, for example a default arm that no legal state reaches. Code that
 is reachable but not tested is never excluded, so a shortfall shows in the
@@ -82,10 +131,6 @@ to 17 during the coverage build and 7 to 13 during the plain one).
 | `ln_err_1e-3`, run alone | 41.1 s | 45.2 s |
 
 Merging and checking the data of 68 tests takes under 2 s.
-
-Because the mutants build without coverage, their build of `tb_top` cannot
-reuse the objects of the test build from the compiler cache. It is a second
-cold build.
 
 ## Known limits
 
