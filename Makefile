@@ -34,7 +34,7 @@ RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage regress elab formal vectors mutants unit-synth synth clean
+.PHONY: all lint test coverage durations regress elab formal vectors mutants unit-synth synth clean
 
 all: lint elab test
 
@@ -52,6 +52,11 @@ test:
 # Merge the coverage that make test collected and check it against the limit
 coverage:
 	TEST_BUILD_DIR=$(BUILD_DIR)/test BUILD_DIR=$(BUILD_DIR)/coverage dv/scripts/run_coverage.sh
+
+# Keep the test times of the last make test, by which run_tests.sh orders the list
+durations:
+	dv/scripts/write_durations.sh $(BUILD_DIR)/test/logs/results.txt > $(BUILD_DIR)/durations.txt
+	mv $(BUILD_DIR)/durations.txt dv/tests/durations.txt
 
 # Run the long tests that stay outside CI
 regress:

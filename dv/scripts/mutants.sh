@@ -38,7 +38,7 @@ declare -A unit_test=(
   [tx_framer]="tx_gcc|tx_400g"
   [stc_encoder]="stc_encoder_model|stc_encoder_galois"
   [line_stage]="tx_err_ratio|tx_err_burst|tx_prbs"
-  [ctl]="apb_regs|tx_chan_change"
+  [ctl]="ctl_regs|ctl_counters|ctl_irq|apb_regs|tx_chan_change"
   [frame_aligner]="frame_aligner_threshold|frame_aligner_loss"
   [syn_gen]="syn_gen_random|syn_gen_encoded"
   [dec_lane]="dec_lane_vectors|dec_lane_random"
@@ -168,6 +168,36 @@ open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
   fi
 }
 
+# Wait for a verdict of every catching test in a results file, and require a pass
+base_verdicts() {
+  local file=$1 tests=$2 waited=0 limit=${BASE_WAIT:-3600} name missing failed
+  while true; do
+    missing=()
+    failed=()
+    for name in ${tests//|/ }; do
+      if ! grep -q " $name [0-9]*\$" "$file" 2> /dev/null; then
+        missing+=("$name")
+      elif ! grep -q "^PASS - $name [0-9]*\$" "$file"; then
+        failed+=("$name")
+      fi
+    done
+    if [[ ${#missing[@]} -eq 0 || $waited -ge $limit ]]; then
+      break
+    fi
+    sleep 10
+    waited=$((waited + 10))
+  done
+  if [[ ${#missing[@]} -gt 0 ]]; then
+    echo "mutants: no verdict in $file after $waited s for ${missing[*]}"
+    return 1
+  fi
+  if [[ ${#failed[@]} -gt 0 ]]; then
+    echo "mutants: the unmutated sources fail ${failed[*]}"
+    return 1
+  fi
+  echo "mutants: unmutated sources pass $tests in $file"
+}
+
 run() {
   local rows selected=() results skipped=0
   mapfile -t rows < <(grep -v '^#' "$table")
@@ -201,19 +231,39 @@ run() {
     return 1
   fi
 
-  # Run the catching tests on the unmutated sources first, which also fills the cache.
-  # A test that fails here would count every mutant as caught.
-  local tests
+  # Start the rows whose tests need the top-level testbench first, because each
+  # of them rebuilds it and they take longest
+  local heavy=() light=() catching bench
+  for row in "${selected[@]}"; do
+    catching=$(cut -f8 <<< "$row")
+    bench=$(grep -v '^\s*#' dv/tests/tests.txt | awk -v pattern="^($catching)\$" '$1 ~ pattern {print $2}' | sort -u)
+    if grep -qx top <<< "$bench"; then
+      heavy+=("$row")
+    else
+      light+=("$row")
+    fi
+  done
+  selected=("${heavy[@]}" "${light[@]}")
+
+  # The catching tests must pass on the unmutated sources, because a test that
+  # fails there would count every mutant as caught. Either run them on a copy
+  # first, which also fills the cache, or take the verdicts of a test run of the
+  # same sources (BASE_RESULTS) and judge them once the mutants are done.
+  local tests base_results=${BASE_RESULTS:-}
   tests=$(printf '%s\n' "${selected[@]}" | cut -f8 | tr '|' '\n' | sort -u | paste -sd '|')
-  echo "mutants: running the unmutated sources against $tests"
-  make_copy "$build_dir/base"
-  if ! (cd "$build_dir/base" && BUILD_DIR=build TESTS="$tests" JOBS="$jobs" dv/scripts/run_tests.sh > run.log 2>&1); then
-    grep -E '^run_tests: .*(FAILED|failed)' "$build_dir/base/run.log"
-    echo "mutants: the unmutated sources fail their tests, see $build_dir/base/run.log"
-    echo "mutants: 0 passed, ${#selected[@]} failed"
-    return 1
+  if [[ -z "$base_results" ]]; then
+    echo "mutants: running the unmutated sources against $tests"
+    make_copy "$build_dir/base"
+    if ! (cd "$build_dir/base" && BUILD_DIR=build TESTS="$tests" JOBS="$jobs" dv/scripts/run_tests.sh > run.log 2>&1); then
+      grep -E '^run_tests: .*(FAILED|failed)' "$build_dir/base/run.log"
+      echo "mutants: the unmutated sources fail their tests, see $build_dir/base/run.log"
+      echo "mutants: 0 passed, ${#selected[@]} failed"
+      return 1
+    fi
+    echo "mutants: unmutated sources pass"
+  else
+    echo "mutants: taking the verdicts of the unmutated sources from $base_results"
   fi
-  echo "mutants: unmutated sources pass"
 
   local parallel=$(( (jobs + 1) / 2 )) running=0
   for row in "${selected[@]}"; do
@@ -232,6 +282,13 @@ run() {
   killed=$(grep -c '^KILLED' "$results")
   survived=$(grep -c -v '^KILLED' "$results")
   echo "mutants: $skipped rows of units not yet in the run"
+
+  # Judge the unmutated sources by the other test run, waiting for its verdicts
+  if [[ -n "$base_results" ]] && ! base_verdicts "$base_results" "$tests"; then
+    echo "mutants: the unmutated sources fail their tests or left no verdict, so no catch counts"
+    killed=0
+    survived=${#selected[@]}
+  fi
   echo "mutants: $killed passed, $survived failed"
   [[ $survived -eq 0 && $killed -gt 0 ]]
 }

@@ -51,11 +51,9 @@ if [[ ${#entries[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Build the testbenches, two compile jobs each
+# Build the testbenches, two compile jobs each, and mark each one done
 build_one() {
   local bench=$1 compile_jobs=$2
-  # Remove the old binary first, so a failed build never runs stale code
-  rm -f "$build_dir/tb_$bench/Vtb_$bench"
   if verilator "${verilator_flags[@]}" -j "$compile_jobs" --top-module "tb_$bench" \
       -Mdir "$build_dir/tb_$bench" -o "Vtb_$bench" -f "dv/tb/$bench/files.f" \
       > "$build_dir/logs/build_$bench.log" 2>&1; then
@@ -64,39 +62,70 @@ build_one() {
     echo "run_tests: build of tb_$bench failed, see $build_dir/logs/build_$bench.log"
     tail -n 20 "$build_dir/logs/build_$bench.log"
   fi
+  touch "$build_dir/tb_$bench.done"
 }
 
-# Start the top-level testbench first with most of the compile jobs, because
-# its build is the longest, and build the unit testbenches beside it
+# Remove the old binaries and marks first, so a failed build never runs stale code
 mapfile -t benches < <(printf '%s\n' "${entries[@]}" | awk '{print $2}' | sort -u)
+for bench in "${benches[@]}"; do
+  rm -f "$build_dir/tb_$bench/Vtb_$bench" "$build_dir/tb_$bench.done"
+done
+
+# Start the top-level testbench first with most of the compile jobs, because
+# its build is the longest, and build the unit testbenches beside it. The
+# builds run in their own process group, so that a stopped list can end them.
 echo "run_tests: building ${#benches[@]} testbenches"
-unit_slots=1
-for bench in "${benches[@]}"; do
-  if [[ "$bench" == top ]]; then
-    top_jobs=$(( jobs > 4 ? jobs - 2 : 2 ))
-    build_one top "$top_jobs" &
-    unit_slots=0
+build_all() {
+  local bench unit_slots=1 running=0 top_jobs=0
+  for bench in "${benches[@]}"; do
+    if [[ "$bench" == top ]]; then
+      top_jobs=$(( jobs > 4 ? jobs - 2 : 2 ))
+      build_one top "$top_jobs" &
+      unit_slots=0
+    fi
+  done
+  unit_slots=$(( unit_slots + (jobs - top_jobs) / 2 ))
+  [[ $unit_slots -lt 1 ]] && unit_slots=1
+  for bench in "${benches[@]}"; do
+    [[ "$bench" == top ]] && continue
+    build_one "$bench" 2 &
+    running=$((running + 1))
+    if [[ $running -ge $unit_slots ]]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+}
+set -m
+build_all &
+build_pid=$!
+set +m
+
+# Order the tests by the durations of an earlier full run. The list runs the
+# unit tests first, since their testbenches are ready long before the top-level
+# one, and within each group the longest first. A list that stops at its first
+# failure runs the shortest first instead. A test without a duration counts as long.
+durations=${DURATIONS:-dv/tests/durations.txt}
+declare -A seconds_of=()
+if [[ -f "$durations" ]]; then
+  while read -r name seconds; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    seconds_of[$name]=$seconds
+  done < "$durations"
+fi
+order_key() {
+  local name=$1 bench=$2 seconds=${seconds_of[$1]:-100000}
+  if [[ -n "${STOP_AT_FAIL:-}" ]]; then
+    printf '%08d' "$seconds"
+  else
+    printf '%d%08d' "$([[ "$bench" == top ]] && echo 1 || echo 0)" "$((99999999 - seconds))"
   fi
-done
-unit_slots=$(( unit_slots + (jobs - ${top_jobs:-0}) / 2 ))
-[[ $unit_slots -lt 1 ]] && unit_slots=1
-running=0
-for bench in "${benches[@]}"; do
-  [[ "$bench" == top ]] && continue
-  build_one "$bench" 2 &
-  running=$((running + 1))
-  if [[ $running -ge $unit_slots ]]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
-build_failed=0
-for bench in "${benches[@]}"; do
-  if [[ ! -x "$build_dir/tb_$bench/Vtb_$bench" ]]; then
-    build_failed=1
-  fi
-done
+}
+mapfile -t entries < <(for entry in "${entries[@]}"; do
+    read -r name bench _ <<< "$entry"
+    printf '%s\t%s\n' "$(order_key "$name" "$bench")" "$entry"
+  done | sort -s -k1,1 | cut -f2-)
 
 # Run one test and judge it by exit code and closing line
 run_one() {
@@ -104,14 +133,20 @@ run_one() {
   shift 3
   local log="$build_dir/logs/$name.log"
   local binary="$build_dir/tb_$bench/Vtb_$bench"
-  local verdict=FAIL started=$SECONDS
+  local verdict=FAIL started
   local coverage_args=()
+
+  # Wait for the testbench, and time the test from its start
+  while [[ ! -e "$build_dir/tb_$bench.done" ]]; do
+    sleep 5
+  done
+  started=$SECONDS
   if [[ "$coverage" != 0 ]]; then
     rm -f "$build_dir/coverage/$name.dat"
     coverage_args=(+verilator+coverage+file+"$build_dir/coverage/$name.dat")
   fi
   if [[ -x "$binary" ]]; then
-    timeout 900 "$binary" +verilator+rand+reset+2 "${coverage_args[@]}" "$@" > "$log" 2>&1
+    nice -n 5 timeout 900 "$binary" +verilator+rand+reset+2 "${coverage_args[@]}" "$@" > "$log" 2>&1
     local rc=$?
     if [[ $rc -eq 124 ]]; then
       echo "run_tests: wall-clock time-out after 900 s" >> "$log"
@@ -153,6 +188,18 @@ printf '%s\n' "${entries[@]}" | xargs -P "$run_parallel" -L 1 bash -c 'run_one "
       tail -5 "$build_dir/logs/$name.log"
     fi
   done
+
+# End the builds that a stopped list no longer needs, and wait for the others
+if [[ -n "${STOP_AT_FAIL:-}" ]] && grep -q '^FAIL - ' "$results_file"; then
+  kill -- "-$build_pid" 2> /dev/null
+fi
+wait "$build_pid" 2> /dev/null
+build_failed=0
+for bench in "${benches[@]}"; do
+  if [[ ! -x "$build_dir/tb_$bench/Vtb_$bench" ]]; then
+    build_failed=1
+  fi
+done
 
 # Count the verdicts, and fail a list that left any test without one
 passed=$(grep -c '^PASS - ' "$results_file")

@@ -41,7 +41,7 @@ committed before any new row is run.
 | tx_framer | `rtl/tx/acf_tx_framer.f` | `tx_gcc`, `tx_400g` |
 | stc_encoder | `rtl/tx/acf_stc_encoder.f` | `stc_encoder_model`, `stc_encoder_galois` |
 | line_stage | `rtl/line/acf_line_stage.f` | `tx_err_ratio`, `tx_err_burst`, `tx_prbs` |
-| ctl | `rtl/ctl/acf_ctl.f` | `apb_regs`, `tx_chan_change` |
+| ctl | `rtl/ctl/acf_ctl.f` | `ctl_regs`, `ctl_counters`, `ctl_irq`, `apb_regs`, `tx_chan_change` |
 | frame_aligner | `rtl/rx/acf_frame_aligner.f` | `frame_aligner_threshold`, `frame_aligner_loss` |
 | syn_gen | `rtl/rx/acf_syn_gen.f` | `syn_gen_random`, `syn_gen_encoded` |
 | dec_lane | `rtl/core/acf_dec_lane.f` | `dec_lane_vectors`, `dec_lane_random` |
@@ -66,11 +66,19 @@ MUTANTS='M27|M31' BUILD_DIR=build JOBS=2 dv/scripts/mutants.sh run
 ```
 
 The script first runs every catching test on an unmutated copy and stops if
-one fails, because a failing test would count every mutant as caught. It then
-applies each row to its own copy under the build folder and runs the row's
-tests there one after another, in the order of the test list, `(JOBS + 1) / 2`
-copies at a time. A copy stops at its first failing test, because one catch
-decides the row.
+one fails, because a failing test would count every mutant as caught. When
+`BASE_RESULTS` names the `results.txt` of a test run of the same sources, as in
+CI, it skips that copy, starts the mutants at once and judges the unmutated
+sources by that run's verdicts once the mutants are done. It waits up to
+`BASE_WAIT` seconds (3,600) for them, and a missing or failed verdict fails
+every row.
+
+Each row is applied to its own copy under the build folder, and the row's
+tests run there one after another, shortest first by `dv/tests/durations.txt`,
+`(JOBS + 1) / 2` copies at a time. The rows whose tests need the top-level
+testbench start first, because each of them rebuilds it. A copy stops at its
+first failing test and ends the builds that are still running, because one
+catch decides the row.
 
 | Result | Meaning |
 |---|---|
@@ -113,7 +121,7 @@ without grouping (214 s against 158 s), once per run.
 | M35 | frame_aligner | control | killed | `frame_aligner_loss`, `frame_aligner_threshold` |
 | M36 | rx_deframer | control | killed | `deframer_lomf_directed`, `deframer_lomf_random` |
 | M37 | tx_framer | data | killed in CI | one of its row's tests |
-| M39 | ctl | control | killed | `tx_chan_change`, `apb_regs` |
+| M39 | ctl | control | killed | `ctl_regs` |
 | M40 | stc_encoder | data | killed in CI | one of its row's tests |
 | M41 | frame_aligner | control | killed | `frame_aligner_loss`, `frame_aligner_threshold` |
 | M42 | rx_deframer | data | killed | `deframer_lomf_directed`, `deframer_lomf_random` |
