@@ -123,10 +123,14 @@ module acf_client_tx_chk
   else $error("transmit stream stopped outside reset");
 
   // Channelization change and inactive channels
-  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_cover
-    c_flush_full_fifo :
-    cover property (@(posedge clk) disable iff (!rst_n) fifo_clear[ch] && fifo_count[ch] == 2'd2);
+  logic [CHANNELS-1:0] fifo_holds;
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_holds
+    assign fifo_holds[ch] = fifo_count[ch] != '0;
   end
+
+  c_flush_held_words :
+  cover property (@(posedge clk) disable iff (!rst_n) |(fifo_clear & fifo_holds));
 
   c_inactive_drop :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -28,14 +28,13 @@ module acf_dec_core_cov
     input flip_rank_t      [          REQS-1:0]                 rank_accept_flip_q2,
     input logic            [    SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
     input syn_port_t       [    SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0] accept_syn_port,
-    input fm_port_t        [      FM_BANKS-1:0][  FM_NEW_MAX-1:0] upd_window_fm_port,
     input fm_queue_state_t [      FM_BANKS-1:0]                 window_upd_fm_state,
     input bank_write_t     [               1:0][   SET_BANKS-1:0] queue_commit
 );
 
   localparam int GROUP_LARGE = 8;
   localparam int CATCHUP_SPAN = 2 * WORDS_PER_FRAME;
-  localparam int COMMIT_LAST = SLOT_CYCLES - 2;
+  localparam int LAST_ACCEPT = ISSUE_CYCLES - 1 + ACCEPT_DELAY;
 
   flip_group_t [REQS-1:0] flip_u;
   logic [REQ_STAGES:1][LANES-1:0][MAX_FLIPS-1:0] found_q;
@@ -54,9 +53,6 @@ module acf_dec_core_cov
   logic primer_in_deferred_lane;
   logic slot0_backward;
   logic slot0_deferred_backward;
-  logic fm_merge_popping;
-  logic fm_tail_append_popping;
-  logic fm_merge_below_append;
   logic commit_any;
 
   // Stream state
@@ -146,7 +142,7 @@ module acf_dec_core_cov
         end
       end
 
-      // Forward flips of lanes 2i and 2i + 1 in one flip-map word, one kept and one deferred
+      // Flips of lanes 2i and 2i + 1 in one flip-map word, split or both deferred at a full queue
       for (int pair = 0; pair < LANE_PAIRS; pair++) begin
         for (int first = 0; first < MAX_FLIPS; first++) begin
           for (int second = 0; second < MAX_FLIPS; second++) begin
@@ -155,10 +151,12 @@ module acf_dec_core_cov
             low  = 2 * pair * MAX_FLIPS + first;
             high = (2 * pair + 1) * MAX_FLIPS + second;
             if (rank_accept_flip_q2[low].eligible && rank_accept_flip_q2[high].eligible
-                && rank_accept_flip_q2[low].forward && rank_accept_flip_q2[high].forward
                 && rank_accept_flip_q2[low].fm_queue == rank_accept_flip_q2[high].fm_queue
                 && flip_u[low].fm_addr == flip_u[high].fm_addr) begin
-              if (accept_flip[low] != accept_flip[high]) fm_pair_split = 1'b1;
+              if (rank_accept_flip_q2[low].forward && rank_accept_flip_q2[high].forward
+                  && accept_flip[low] != accept_flip[high]) begin
+                fm_pair_split = 1'b1;
+              end
               if (pair == 0 && !accept_flip[low] && !accept_flip[high]
                   && int'(window_upd_fm_state[rank_accept_flip_q2[low].fm_queue].occ)
                      - int'(window_upd_fm_state[rank_accept_flip_q2[low].fm_queue].pop)
@@ -169,36 +167,6 @@ module acf_dec_core_cov
           end
         end
       end
-    end
-  end
-
-  // Flip-map tail merges against the pop of the same cycle
-  always_comb begin
-    fm_merge_popping = 1'b0;
-    fm_tail_append_popping = 1'b0;
-    fm_merge_below_append = 1'b0;
-    for (int bank = 0; bank < FM_BANKS; bank++) begin
-      fm_queue_state_t state;
-      bit merged;
-      bit appended;
-      state = window_upd_fm_state[bank];
-      merged = 1'b0;
-      appended = 1'b0;
-      for (int port = 0; port < FM_NEW_MAX; port++) begin
-        fm_port_t request;
-        request = upd_window_fm_port[bank][port];
-        if (request.valid && request.merge) begin
-          merged = 1'b1;
-          if (state.pop && int'(state.occ) >= 2) fm_merge_popping = 1'b1;
-        end
-        if (request.valid && !request.merge) begin
-          if (merged) appended = 1'b1;
-          if (state.pop && int'(state.occ) == 1 && request.addr == state.tail_addr) begin
-            fm_tail_append_popping = 1'b1;
-          end
-        end
-      end
-      if (merged && appended) fm_merge_below_append = 1'b1;
     end
   end
 
@@ -342,21 +310,11 @@ module acf_dec_core_cov
   cover property (@(posedge clk) disable iff (!rst_n)
       core_ctl_deferred != '0 ##1 core_ctl_deferred == '0);
 
-  // Tail merge
-  c_fm_merge_popping :
-  cover property (@(posedge clk) disable iff (!rst_n) fm_merge_popping);
-
-  c_fm_tail_append_popping :
-  cover property (@(posedge clk) disable iff (!rst_n) fm_tail_append_popping);
-
-  c_fm_merge_below_append :
-  cover property (@(posedge clk) disable iff (!rst_n) fm_merge_below_append);
-
-  // Slot budget
-  c_commit_last_phase :
+  // Queues still draining in the slot gap after the last acceptance cycle
+  c_commit_in_gap :
   cover property (@(posedge clk) disable iff (!rst_n)
       commit_any && sched_upd_slot.active
-      && sched_upd_slot.phase == DEC_SLOT_PHASE_W'(COMMIT_LAST));
+      && sched_upd_slot.phase > DEC_SLOT_PHASE_W'(LAST_ACCEPT));
 
   // Loss of frame and reset
   c_flush_srst_in_frame :

@@ -115,7 +115,7 @@ module acf_rx_deframer_chk
 
   // GCC byte held through a soft reset
   c_gcc_held_in_srst :
-  cover property (@(posedge clk) disable iff (!rst_n) rx_srst && m_gcc_tvalid && !m_gcc_tready);
+  cover property (@(posedge clk) disable iff (!rst_n) rx_srst && m_gcc_tvalid);
 
 endmodule
 

@@ -163,6 +163,7 @@ module acf_window_mem_chk
         addr_t out_addr;
         bit    pop;
         bit    write;
+        bit    merged;
         int    staying;
         int    appends;
         out_read = out_read_of(bank, out_addr);
@@ -234,9 +235,21 @@ module acf_window_mem_chk
 
         // Requests of acceptance
         appends = 0;
+        merged  = 1'b0;
         for (int port = 0; port < FM_NEW_MAX; port++) begin
           fm_port_t request;
           request = upd_window_fm_port[bank][port];
+
+          // Name the tail-merge cases of the test plan
+          c_merge_popping :
+          cover (request.valid && request.merge && pop && model_occ[bank] >= 2);
+          c_tail_append_popping :
+          cover (request.valid && !request.merge && pop && model_occ[bank] == 1
+                 && request.addr == model_addr[bank][0]);
+          c_merge_below_append :
+          cover (request.valid && !request.merge && merged);
+          if (request.valid && request.merge) merged = 1'b1;
+
           if (request.valid && request.merge) begin
             a_merge_tail :
             assert (staying >= 1 && request.addr == model_addr[bank][model_occ[bank]-1])

@@ -24,7 +24,6 @@ bind acf_dec_core acf_dec_core_cov u_dec_core_cov (
     .rank_accept_flip_q2      (u_upd_path.rank_accept_flip_q2),
     .syn_queue_occ            (u_upd_path.syn_queue_occ),
     .accept_syn_port          (u_upd_path.accept_syn_port),
-    .upd_window_fm_port       (u_upd_path.upd_window_fm_port),
     .window_upd_fm_state      (u_upd_path.window_upd_fm_state),
     .queue_commit             (u_upd_path.queue_commit)
 );

@@ -68,8 +68,8 @@ row of the design review has at least one cover point. The core's points are
 in `acf_dec_core_cov`, bound to `acf_dec_core` in the decoding-core testbench
 and in the top-level testbench. It watches the scheduler, the acceptance cycle
 and the queues through the signals that the other core checkers already read.
-The forwarding cases are immediate covers in the window memory checker's
-queue model. The points of the transmit path, the deframer and the shadow
+The forwarding and tail-merge cases are immediate covers in the window memory
+checker's queue model, so the window memory's own testbench hits them too. The points of the transmit path, the deframer and the shadow
 registers are in their own checkers, and the burst lengths by W are bins of
 the receive scenario covergroup.
 
@@ -84,23 +84,25 @@ the receive scenario covergroup.
 | Correction during catch-up, SR-4 | `c_slot0_backward_in_catchup` |
 | Full queues and port limits, SR-5, AR-5, AR-6 | `c_syn_port_limit`, `c_syn_free_one`, `c_fm_pair_split`, `c_forward_fm_deferred`, `c_lanes_01_fm_full`, `c_primer_in_deferred_lane`, `c_deferred_four`, `c_slot0_deferred_backward` |
 | Column patterns, AR-1 | `c_syn_group_8_forward` |
-| Tail merge, AR-2 | `c_fm_merge_popping`, `c_fm_tail_append_popping`, `c_fm_merge_below_append`, `c_forward_two_entries` |
+| Tail merge, AR-2 | `c_merge_popping`, `c_tail_append_popping`, `c_merge_below_append`, `c_forward_two_entries` |
 | Loss of frame and reset | `c_flush_srst_in_frame`, `c_flush_lof_in_frame` |
 | DR-6 | `c_chan_switch` in the deframer checker |
-| DR-7 | `c_flush_full_fifo`, `c_inactive_drop` in the client adapter checker |
+| DR-7 | `c_flush_held_words`, `c_inactive_drop` in the client adapter checker |
 | DR-8 | `c_gcc_held_in_srst` in the deframer checker |
 | SR-1 | `c_chan_adopt_first_frame` in the deframer checker |
 | SR-2 | `c_limit_load_out_of_frame` in the control checker |
 | AR-3 | `c_dropped_flip` |
 | AR-4 | `c_accept_and_defer` |
 | AR-7 | `c_deferred_one_cycle` |
-| AR-8 | `c_commit_last_phase`, a commit in the last cycle that the slot budget allows |
+| AR-8 | `c_commit_in_gap`, a commit after the last acceptance cycle of a slot, inside the slot gap that the budget covers |
 
 A group of eight or more accepted flips into one syndrome word comes from a
 row burst (backward) or from a column pattern (forward). A forward flip
 deferred while its syndrome group has rank 0 and its queue has room was
 deferred by its flip-map group. Catch-up is taken as a second row pair at the
-window output within the last two frames.
+window output within the last two frames. A GCC byte valid during RX_SRST
+must have been offered before the reset, because the deframer checker asserts
+that `m_gcc_tvalid` never rises in it.
 
 ## Exclusions
 

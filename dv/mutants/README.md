@@ -149,6 +149,9 @@ the first frame's channelization is adopted at once. M56 loads the frame's
 bypass flag on every row pair except 0, which is only visible when FEC
 bypass changes inside a frame. `window_mem_bypass` drops bypass in the middle
 of every output frame and checks every row pair against the line data sent.
+M39 was caught at the top level by `apb_regs` and `tx_chan_change`. Its row
+now names the control unit's own tests, and `ctl_regs` kills it (355 s in a
+run on the loaded shared machine), so it no longer rebuilds `tb_top`.
 M54 changes which word's uncorrectable flag labels a slot that ends exactly at
 the end of the first word of a cycle. That happens only for the last slot of a
 frame, so `rx_ratio_2e-3_w2`, which has frames flagged uncorrectable, catches
