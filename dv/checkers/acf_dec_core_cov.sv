@@ -137,7 +137,8 @@ module acf_dec_core_cov
             syn_port_limit = 1'b1;
           end
           if (flip.syn_rank == RANK_W'(1) && syn_free(queue) == 1) syn_free_one = 1'b1;
-          if (flip.forward && flip.syn_rank == '0 && syn_free(queue) >= 1) forward_fm_deferred = 1'b1;
+          // A rank-0 syndrome group always finds a free entry, so its flip-map group deferred it
+          if (flip.forward && flip.syn_rank == '0) forward_fm_deferred = 1'b1;
           if (sched_upd_slot.slot == '0 && !flip.forward) slot0_deferred_backward = 1'b1;
         end
       end

@@ -98,8 +98,8 @@ the receive scenario covergroup.
 
 A group of eight or more accepted flips into one syndrome word comes from a
 row burst (backward) or from a column pattern (forward). A forward flip
-deferred while its syndrome group has rank 0 and its queue has room was
-deferred by its flip-map group. Catch-up is taken as a second row pair at the
+deferred while its syndrome group has rank 0 was deferred by its flip-map
+group, because a syndrome queue always has a free entry for rank 0. Catch-up is taken as a second row pair at the
 window output within the last two frames. A GCC byte valid during RX_SRST
 must have been offered before the reset, because the deframer checker asserts
 that `m_gcc_tvalid` never rises in it.
