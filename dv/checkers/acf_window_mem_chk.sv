@@ -72,6 +72,7 @@ module acf_window_mem_chk
   int    model_occ      [  FM_BANKS];
   addr_t model_addr     [  FM_BANKS] [MODEL_SLOTS];
   bit    model_inflight [  FM_BANKS];
+  int    model_rmw_age  [  FM_BANKS];
   addr_t model_rmw_addr [  FM_BANKS];
   mask_t model_word     [  FM_BANKS] [   FM_WORDS];
   bit    expect_valid   [PAIR_SLOTS];
@@ -109,6 +110,7 @@ module acf_window_mem_chk
       foreach (model_occ[bank]) begin
         model_occ[bank] = 0;
         model_inflight[bank] = 1'b0;
+        model_rmw_age[bank] = 0;
         foreach (model_word[bank][word]) model_word[bank][word] = '0;
       end
       expect_valid = '{default: 1'b0};
@@ -161,6 +163,7 @@ module acf_window_mem_chk
         addr_t out_addr;
         bit    pop;
         bit    write;
+        bit    merged;
         int    staying;
         int    appends;
         out_read = out_read_of(bank, out_addr);
@@ -178,6 +181,16 @@ module acf_window_mem_chk
           if (queued_hits >= 1) cover_queued++;
           if (queued_hits >= 2) cover_repeated++;
           if (model_inflight[bank] && model_rmw_addr[bank] == out_addr) cover_inflight++;
+
+          // Name the forwarding cases of the test plan
+          c_forward_queued :
+          cover (queued_hits >= 1);
+          c_forward_two_entries :
+          cover (queued_hits >= 2);
+          c_forward_inflight_1 :
+          cover (model_inflight[bank] && model_rmw_addr[bank] == out_addr && model_rmw_age[bank] == 1);
+          c_forward_inflight_2 :
+          cover (model_inflight[bank] && model_rmw_addr[bank] == out_addr && model_rmw_age[bank] >= 2);
         end
 
         // Queue state shown to acceptance
@@ -222,9 +235,21 @@ module acf_window_mem_chk
 
         // Requests of acceptance
         appends = 0;
+        merged  = 1'b0;
         for (int port = 0; port < FM_NEW_MAX; port++) begin
           fm_port_t request;
           request = upd_window_fm_port[bank][port];
+
+          // Name the tail-merge cases of the test plan
+          c_merge_popping :
+          cover (request.valid && request.merge && pop && model_occ[bank] >= 2);
+          c_tail_append_popping :
+          cover (request.valid && !request.merge && pop && model_occ[bank] == 1
+                 && request.addr == model_addr[bank][0]);
+          c_merge_below_append :
+          cover (request.valid && !request.merge && merged);
+          if (request.valid && request.merge) merged = 1'b1;
+
           if (request.valid && request.merge) begin
             a_merge_tail :
             assert (staying >= 1 && request.addr == model_addr[bank][model_occ[bank]-1])
@@ -251,8 +276,10 @@ module acf_window_mem_chk
         end else begin
           // Retire the write and start the next one
           if (write) model_inflight[bank] = 1'b0;
+          if (model_inflight[bank]) model_rmw_age[bank]++;
           if (pop) begin
             model_inflight[bank] = 1'b1;
+            model_rmw_age[bank] = 1;
             model_rmw_addr[bank] = model_addr[bank][0];
             for (int e = 1; e < MODEL_SLOTS; e++) begin
               model_addr[bank][e-1] = model_addr[bank][e];

@@ -19,6 +19,8 @@ dv/checkers/acf_fm_bank_chk.sv
 dv/tb/window_mem/acf_fm_bank_bind.sv
 dv/checkers/acf_syn_inv_chk.sv
 dv/tb/dec_core/acf_syn_inv_bind.sv
+dv/checkers/acf_dec_core_cov.sv
+dv/tb/dec_core/acf_dec_core_cov_bind.sv
 dv/checkers/acf_syn_queue_chk.sv
 dv/tb/dec_core/acf_syn_queue_bind.sv
 +incdir+dv/tb/dec_core
