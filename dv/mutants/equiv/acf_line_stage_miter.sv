@@ -104,8 +104,53 @@ module acf_line_stage_miter
     end
   end
 
+  // Pair every register that holds its own value, since such registers are not
+  // merged. Both copies start with the same values, as in a run with one seed.
+  logic same_state;
+  logic same_error;
+
+  always_comb begin
+    same_state = original.cfg_prbs_gen_en == mutant.cfg_prbs_gen_en
+        && original.cfg_loopback == mutant.cfg_loopback
+        && original.cfg_ratio_en == mutant.cfg_ratio_en
+        && original.cfg_gap == mutant.cfg_gap
+        && original.cfg_burst_en == mutant.cfg_burst_en
+        && original.cfg_burst_pos == mutant.cfg_burst_pos
+        && original.cfg_burst_len == mutant.cfg_burst_len
+        && original.cfg_burst_word == mutant.cfg_burst_word
+        && original.prbs_state == mutant.prbs_state
+        && original.tx_valid_q1 == mutant.tx_valid_q1
+        && original.tx_data_q1 == mutant.tx_data_q1
+        && original.burst_hit_q1 == mutant.burst_hit_q1
+        && original.burst_start_q1 == mutant.burst_start_q1
+        && original.burst_end_q1 == mutant.burst_end_q1
+        && original.rx_data_q1 == mutant.rx_data_q1
+        && original.rx_history_q1 == mutant.rx_history_q1
+        && original.prbs_miss_q2 == mutant.prbs_miss_q2
+        && original.prbs_chk_en_q1 == mutant.prbs_chk_en_q1
+        && original.prbs_chk_en_q2 == mutant.prbs_chk_en_q2
+        && original.prbs_chk_en_q3 == mutant.prbs_chk_en_q3
+        && original.line_ctl_prbs_err == mutant.line_ctl_prbs_err;
+    for (int i = 0; i < ERR_HITS; i++) begin
+      if (original.gap_multiple_next[i] != mutant.gap_multiple_next[i]
+          || original.gap_multiple_frame[i] != mutant.gap_multiple_frame[i]) begin
+        same_state = 1'b0;
+      end
+    end
+    for (int chunk = 0; chunk < LINE_W / 64; chunk++) begin
+      if (original.prbs_chunk_q3[chunk] != mutant.prbs_chunk_q3[chunk]) same_state = 1'b0;
+    end
+    same_error = original.err_offset == mutant.err_offset;
+    for (int i = 0; i < ERR_HITS; i++) begin
+      if (original.err_pos_q1[i] != mutant.err_pos_q1[i]) same_error = 1'b0;
+    end
+  end
+
+  always_comb if (!started_q) assume (same_state && same_error);
+
   always_comb begin
     if (started_q) begin
+      assert (same_state);
       assert (multiples_ok);
       assert (!original.cfg_ratio_en || frame_ok);
       assert (!original.cfg_ratio_en || (original.err_offset == mutant.err_offset

@@ -160,13 +160,13 @@ miter `dv/mutants/equiv/<row>.sby`. A waived row without a miter, or whose
 proof fails or times out, fails the target. A new survivor needs a new test or
 a miter of its own.
 
-M26 is still waived by reasoning. Its miter passes the base case but not the
-induction step, because the registers that hold their own value (the
-settings, the frame's gap multiples, the output register) are not merged
-between the two copies, so the step starts them at different values. The
-miter needs an assumption that both copies start with the same values and an
-invariant that pairs each such register, and until then `make mutant-equiv`
-fails.
+M26 is still waived by reasoning. Its miter assumes that both copies start
+with the same register values, as in a run with one seed, pairs every register
+of the two copies, and relates the error offsets while ratio insertion is on.
+It passes the base case, but the induction step was still undecided after 15
+minutes of Yices on a loaded machine, so `make mutant-equiv` fails until the
+step is made shorter, for example by a cheaper solver or by cutting the
+1,280-bit data path out of the miter.
 
 ## Rows that left the table
 
