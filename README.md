@@ -174,5 +174,5 @@ queue and cycle.
 | The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
 | The flip-map bank is proved on two mask bits of one watched word, and the receive GCC FIFO is not proved | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses. The GCC FIFO is checked in simulation only, because its depth comes from the package |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
-| M26 is waived as equivalent by reasoning, and M28 has not been run against its new check | `dv/mutants/waived.tsv` gives the reason for M26. Its miter (`make mutant-equiv`) passes the base case, but its induction step was still undecided after 15 minutes, see `dv/mutants/README.md`. M28 showed sof without valid at the client adapter's port, so it is no longer waived, and the client adapter checker now asserts that sof is low whenever valid is |
+| M26 is waived as equivalent by reasoning, and M28 has not been run against its new check | `dv/mutants/waived.tsv` gives the reason for M26. Its miter (`make mutant-equiv`) passes the base case, but its induction step fails at an invariant that needs strengthening, see `dv/mutants/README.md`. M28 showed sof without valid at the client adapter's port, so it is no longer waived, and the client adapter checker now asserts that sof is low whenever valid is |
 | `.ci/run` takes about 37 minutes on 8 cores, against the aim of half an hour | Measured from a clean clone with an empty HOME: 2,227 s and about 189 CPU minutes, for 156 tests passed and 1 known failure, 28 mutants killed and 2 waived, coverage at 99.9% of lines and 99.7% of branches, and 2 proofs. Most of the time goes to the mutants of the top-level units, each of which rebuilds the top-level testbench, and they run two at a time after the tests have finished. On 2 cores the same work needs about 100 minutes, inside the two-hour limit with little margin |

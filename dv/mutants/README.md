@@ -163,10 +163,10 @@ a miter of its own.
 M26 is still waived by reasoning. Its miter assumes that both copies start
 with the same register values, as in a run with one seed, pairs every register
 of the two copies, and relates the error offsets while ratio insertion is on.
-It passes the base case, but the induction step was still undecided after 15
-minutes of Yices on a loaded machine, so `make mutant-equiv` fails until the
-step is made shorter, for example by a cheaper solver or by cutting the
-1,280-bit data path out of the miter.
+It passes the base case, but the induction step of depth 2 fails after about
+4 minutes of Yices at the invariant on the error offsets, which therefore needs
+strengthening (for example a bound on the offset that also holds while ratio
+insertion is off). Until then `make mutant-equiv` fails.
 
 ## Rows that left the table
 
