@@ -193,5 +193,5 @@ every reset pin tied off fails the same check, with 1,109 errors.
 | The cover points of the test plan have not been run on the whole test list | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`), and `make coverage` now fails on a cover property or bin that no test hit and that has no exclusion. Only `c_limit_load_out_of_frame` has been seen hit (by `ctl_regs`), because the builds of `tb_top` and `tb_dec_core` did not finish on the loaded shared machine. The new tests `dec_core_column_w2` (line errors every 1,280 bits and a 16-row column burst, nothing deferred) and `rx_bursts_w3` to `rx_bursts_w5` (row bursts of 16, 96 and 640 bits at W = 3 to 5, for the empty bins of the cross of W with burst length) have not run yet either, so no exclusion has been written |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
-| M26 is waived as equivalent by reasoning, and M28 has not been run against its new check | `dv/mutants/waived.tsv` gives the reason for M26. Its miter (`make mutant-equiv`) passes the base case but not the induction step, see `dv/mutants/README.md`. M28 showed sof without valid at the client adapter's port, so it is no longer waived, and the client adapter checker now asserts that sof is low whenever valid is |
+| M26 is waived as equivalent by reasoning, and M28 has not been run against its new check | `dv/mutants/waived.tsv` gives the reason for M26. Its miter (`make mutant-equiv`) passes the base case, but its induction step fails at an invariant that needs strengthening, see `dv/mutants/README.md`. M28 showed sof without valid at the client adapter's port, so it is no longer waived, and the client adapter checker now asserts that sof is low whenever valid is |
 | `.ci/run` took about 37 minutes on 8 cores, against the aim of half an hour | Measured before the changes below from a clean clone with an empty HOME: 2,227 s and about 189 CPU minutes, for 156 tests passed and 1 known failure, 28 mutants killed and 2 waived, coverage at 99.9% of lines and 99.7% of branches, and 2 proofs. On 2 cores the same work needed about 100 minutes. Since then the unit tests run while the top-level testbench builds, at a lower priority than the builds, the tests run longest first by `dv/tests/durations.txt` once `make durations` has written it after a full run (until then the list order is kept), the mutants start without their unmutated copy and take its verdicts from the test run, use every core and start with the rows that rebuild the top-level testbench, and M39 is caught by the control unit's own tests. `.ci/run` has not been timed with these changes, because the shared machine was at a load average of 50 to 60 |
