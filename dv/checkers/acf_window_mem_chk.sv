@@ -72,7 +72,8 @@ module acf_window_mem_chk
   int    model_occ      [  FM_BANKS];
   addr_t model_addr     [  FM_BANKS] [MODEL_SLOTS];
   bit    model_inflight [  FM_BANKS];
-  int    model_rmw_age  [  FM_BANKS];
+  bit    model_wrote    [  FM_BANKS];
+  addr_t model_wrote_addr[FM_BANKS];
   addr_t model_rmw_addr [  FM_BANKS];
   mask_t model_word     [  FM_BANKS] [   FM_WORDS];
   bit    expect_valid   [PAIR_SLOTS];
@@ -110,7 +111,7 @@ module acf_window_mem_chk
       foreach (model_occ[bank]) begin
         model_occ[bank] = 0;
         model_inflight[bank] = 1'b0;
-        model_rmw_age[bank] = 0;
+        model_wrote[bank] = 1'b0;
         foreach (model_word[bank][word]) model_word[bank][word] = '0;
       end
       expect_valid = '{default: 1'b0};
@@ -187,10 +188,10 @@ module acf_window_mem_chk
           cover (queued_hits >= 1);
           c_forward_two_entries :
           cover (queued_hits >= 2);
-          c_forward_inflight_1 :
-          cover (model_inflight[bank] && model_rmw_addr[bank] == out_addr && model_rmw_age[bank] == 1);
-          c_forward_inflight_2 :
-          cover (model_inflight[bank] && model_rmw_addr[bank] == out_addr && model_rmw_age[bank] >= 2);
+          c_forward_inflight :
+          cover (model_inflight[bank] && model_rmw_addr[bank] == out_addr);
+          c_written_just_before :
+          cover (model_wrote[bank] && model_wrote_addr[bank] == out_addr);
         end
 
         // Queue state shown to acceptance
@@ -273,13 +274,14 @@ module acf_window_mem_chk
         if (sched_core_flush) begin
           model_occ[bank] = 0;
           model_inflight[bank] = 1'b0;
+          model_wrote[bank] = 1'b0;
         end else begin
           // Retire the write and start the next one
+          model_wrote[bank] = write;
+          if (write) model_wrote_addr[bank] = model_rmw_addr[bank];
           if (write) model_inflight[bank] = 1'b0;
-          if (model_inflight[bank]) model_rmw_age[bank]++;
           if (pop) begin
             model_inflight[bank] = 1'b1;
-            model_rmw_age[bank] = 1;
             model_rmw_addr[bank] = model_addr[bank][0];
             for (int e = 1; e < MODEL_SLOTS; e++) begin
               model_addr[bank][e-1] = model_addr[bank][e];

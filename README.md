@@ -170,7 +170,7 @@ queue and cycle.
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
 | `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, runs from the reset synchronizer through one inverter that drives 27,167 loads to `pready`, because nets between units are not buffered before placement, and `pready` follows the synchronized reset through logic. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
 | `make pnr` is not built | Not started. Past 40,000 cells the flow has to run unit by unit or at reduced sizes, and no unit has been taken through it yet |
-| The cover points of the test plan have not been run on the whole test list | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`), and `make coverage` now fails on a cover property or bin that no test hit and that has no exclusion. Only `c_limit_load_out_of_frame` has been seen hit (by `ctl_regs`), because the builds of `tb_top` and `tb_dec_core` did not finish on the loaded shared machine. The new tests `dec_core_column_w2` (line errors every 1,280 bits and a 16-row column burst, nothing deferred) and `rx_bursts_w3` to `rx_bursts_w5` (row bursts of 16, 96 and 640 bits at W = 3 to 5, for the empty bins of the cross of W with burst length) have not run yet either, so no exclusion has been written |
+| The cover points of the test plan have not been run on the whole test list | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`), and `make coverage` now fails on a cover property or bin that no test hit and that has no exclusion. Unit runs hit `c_limit_load_out_of_frame` (`ctl_regs`), `c_chan_switch` and `c_chan_adopt_first_frame` (`deframer_chan_relock`, `deframer_mode_errors`, `deframer_reset_in_frame`), `c_gcc_held_in_srst` (`deframer_gcc_srst`) and the forwarding and tail-merge covers of the window memory checker (`window_mem_*`). The points of `acf_dec_core_cov` and of the transmit checkers have not run, because the builds of `tb_top` and `tb_dec_core` did not finish on the loaded shared machine. The new tests `dec_core_column_w2` (line errors every 1,280 bits and a 16-row column burst, nothing deferred) and `rx_bursts_w3` to `rx_bursts_w5` (row bursts of 16, 96 and 640 bits at W = 3 to 5, for the empty bins of the cross of W with burst length) have not run yet either, so no exclusion has been written |
 | Only the syndrome queue and the client channel FIFO are proved | The flip-map queues with their tail merge and the receive GCC FIFO are checked in simulation only. The GCC FIFO's depth comes from the package, so a proof at a small size needs a depth parameter first |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 and M28 are waived as equivalent by reasoning, not by eqy or mcy | `dv/mutants/waived.tsv` gives each reason |

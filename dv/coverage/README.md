@@ -76,7 +76,7 @@ the receive scenario covergroup.
 | Case | Cover points |
 |---|---|
 | Row bursts, DR-1 | `c_syn_group_8_backward`, and the `window_burst` cross of `scenario_cg` |
-| In-flight forward, DR-2 | `c_forward_inflight_1`, `c_forward_inflight_2`, `c_forward_queued` |
+| In-flight forward, DR-2 | `c_forward_inflight`, `c_written_just_before`, `c_forward_queued` |
 | Retiring set, DR-3 | `c_uncorr_frame_out`, `c_uncorr_count` |
 | Lock and re-lock, DR-4 | `c_primer_flip`, `c_relock_primer` |
 | W sequences, DR-5 | `c_w_drop_6_2`, `c_w_drop_6_5`, `c_w_drop_4_2`, `c_w_grow`, `c_w_grow_in_catchup`, `c_catchup_pairs` |
@@ -99,7 +99,10 @@ the receive scenario covergroup.
 A group of eight or more accepted flips into one syndrome word comes from a
 row burst (backward) or from a column pattern (forward). A forward flip
 deferred while its syndrome group has rank 0 was deferred by its flip-map
-group, because a syndrome queue always has a free entry for rank 0. Catch-up is taken as a second row pair at the
+group, because a syndrome queue always has a free entry for rank 0. An output read of a word whose read-modify-write read it one cycle earlier
+takes it from the write in flight (`c_forward_inflight`). One that read it two
+cycles earlier finds the write done in the cycle before (`c_written_just_before`).
+Catch-up is taken as a second row pair at the
 window output within the last two frames. A GCC byte valid during RX_SRST
 must have been offered before the reset, because the deframer checker asserts
 that `m_gcc_tvalid` never rises in it.
