@@ -366,13 +366,16 @@ slot issues. One issue cycle moves through the pipeline as follows.
    * - S_j + c + 7
      - Second request stage
    * - S_j + c + 8
-     - Acceptance cycle u. Own write-backs, queue pushes and tail merges take
-       effect at the end of u
+     - Acceptance cycle u. Queue pushes and tail merges take effect at the
+       end of u
+   * - S_j + c + 9
+     - Own write-backs of u take effect at the end of u + 1
    * - S_j + c + 9 onward
      - Syndrome queues commit, one entry per queue per cycle
 
-The last acceptance of a slot is in S_j + 47. A syndrome queue holds at most 4
-entries at the start of S_j + 48 and commits one per cycle, so the last
+The last acceptance of a slot is in S_j + 47, and its own write-backs land at
+the end of S_j + 48. A syndrome queue holds at most 4 entries at the start of
+S_j + 48 and commits one per cycle, so the last
 syndrome update of the slot is written at the end of S_j + 51. The next slot
 reads in S_j + 53, and the retire scan of slot 0 runs in E_m + 52. Slot 5
 writes its last update at the end of E_m + 316, before slot 0 of the next
@@ -381,7 +384,7 @@ epoch reads in E_m + 320.
 Slot 0 of epoch m may decode set m-1 (w_m = 2). Codeword 16c + 15 of that set
 is written in cycle E_m - 305 + 8c at the latest, before its read in E_m + c
 for every c up to 39, and the first own write-back lands at the end of
-E_m + 8, after the last generator write of the set.
+E_m + 9, after the last generator write of the set.
 
 Set memories
 ------------
@@ -421,6 +424,15 @@ its ports.
    * - Retiring set after slot 0
      - none
      - none, the scan reads the nonzero bits
+
+The own write-backs of acceptance cycle u are held in a register and written
+at the end of u + 1, in S_j + 9 .. S_j + 48. Every write into a set memory,
+and the choice of the generator FIFO, is then made from registers, because
+the acceptance cycle has no time left for the XOR write. No read sees the
+delay. Codeword 16c + l of set s is read only in issue cycle c of a slot, and
+the next read of set s is in the following slot at the earliest, in
+S_j + 53. Invariant 1 is checked in S_j + 52 and the retire scan reads only
+the retiring set, which is never the decoded one.
 
 The forward and backward targets are different memories, so a bank never
 sees two commits in one cycle. Each bank of the forming memory has a two-entry
@@ -483,8 +495,9 @@ its block, checked in this order:
 - A closed block. The flip is dropped. The bit is not flipped, neither
   syndrome changes for it, and it is never deferred.
 
-At the end of the acceptance cycle a lane XOR-writes into its own codeword r
-of set s the XOR of S(p) over its accepted and primer flips, when it has any.
+At the end of the cycle after the acceptance cycle (u + 1) a lane XOR-writes
+into its own codeword r of set s the XOR of S(p) over its accepted and primer
+flips, when it has any.
 The part of the syndrome that belongs to dropped and deferred flips stays in
 place, and the lane's other flips still apply.
 
@@ -619,7 +632,9 @@ Queue budget
 
 The 13 cycles after the last issue cycle (whose read is in the issue cycle
 itself) hold the lane (5), the request stages (2), acceptance (1) and four
-commits, and leave one cycle spare. A syndrome queue holds at most 4 entries
+commits, and leave one cycle spare. The own write-backs of the last acceptance
+land in S_j + 48, in the cycle of the first of these commits, and use the
+decoded set's memory, which no commit reaches. A syndrome queue holds at most 4 entries
 after the last acceptance in S_j + 47 and commits them by the end of S_j + 51.
 The retire scan of slot 0 starts in S_j + 52 and overlaps the reads of slot 1,
 which use other memories. A flip-map queue has no drain deadline, because the
@@ -697,7 +712,8 @@ A few further rules hold at the edges of these cases. A W outside 2..6 is
 taken as the nearest limit when the core takes it. While idle, the core starts
 only on a generator write of pair 0 with ``rx_srst`` low, and other writes
 are ignored. A flush cycle has no effect of its own: no lane is accepted or
-deferred, no write lands, a generator write in it is dropped and a retire scan
+deferred, no write lands (an own write-back held from the cycle before is
+lost with its memory), a generator write in it is dropped and a retire scan
 in it gives no result. ``core_ctl_deferred`` is 0 in the cycle after a flush,
 and the core is idle from then on. ``core_ctl_w_in_use`` shows w_m from
 E_m + 1 to E_(m+1), 1 during epoch 1 and 0 while idle.
