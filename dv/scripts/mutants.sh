@@ -27,7 +27,8 @@ declare -A unit_list=(
     rtl/core/acf_accept_group.sv rtl/core/acf_accept_rank.sv rtl/core/acf_accept.sv
     rtl/core/acf_accept_syn_mux.sv rtl/core/acf_accept_fm_mux.sv rtl/core/acf_accept_word_mask.sv
     rtl/core/acf_accept_fm_port.sv
-    rtl/core/acf_syn_queue.sv rtl/core/acf_retire_scan.sv rtl/core/acf_upd_path.sv"
+    rtl/core/acf_syn_queue.sv rtl/core/acf_set_write.sv rtl/core/acf_retire_scan.sv
+    rtl/core/acf_upd_path.sv"
   [window_mem]="rtl/core/acf_delay_line.sv rtl/core/acf_fm_bank.sv rtl/core/acf_flip_map.sv
     rtl/core/acf_block_table.sv rtl/core/acf_out_seq.sv rtl/core/acf_out_merge.sv
     rtl/core/acf_window_mem.sv"

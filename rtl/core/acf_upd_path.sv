@@ -23,7 +23,6 @@ module acf_upd_path
 
   localparam int unsigned PIPE_LAST = ACCEPT_DELAY;
   localparam int unsigned LANE_OUT = 1 + LANE_LAT;
-  localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
 
   if (REQ_STAGES != 2) begin : g_stage_check
     $error("acf_upd_path has two request stages but REQ_STAGES is %0d", REQ_STAGES);
@@ -43,9 +42,12 @@ module acf_upd_path
   logic [SET_MEMS-1:0] mem_clear;
   logic [SET_MEMS-1:0] retire_mem_free;
   logic [SET_MEMS-1:0][SET_BANKS-1:0] bank_busy;
+  // Write sources by memory, for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SET_MEMS-1:0][SET_BANKS-1:0] own_hit;
   logic [SET_MEMS-1:0][SET_BANKS-1:0] forward_hit;
   logic [SET_MEMS-1:0][SET_BANKS-1:0] backward_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic lane_in_valid_q1;
   logic [ISSUE_IDX_W-1:0] lane_in_issue_q1;
@@ -88,7 +90,6 @@ module acf_upd_path
   own_write_t [LANES-1:0] accept_own;
   syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port;
 
-  bank_write_t [SET_BANKS-1:0] own_bank_write;
   bank_write_t [1:0][SET_BANKS-1:0] queue_commit;
   bank_write_t [SET_BANKS-1:0] gen_bank_write;
   logic [SET_BANKS-1:0][SET_SEL_W-1:0] gen_bank_mem;
@@ -258,15 +259,6 @@ module acf_upd_path
       .upd_window_fm_port  (upd_window_fm_port)
   );
 
-  always_comb begin
-    for (int bank = 0; bank < SET_BANKS; bank++) begin
-      own_bank_write[bank].valid = accept_own[bank%LANES].valid
-          && QUARTER_W'(bank / LANES) == accept_issue[QUARTER_W-1:0];
-      own_bank_write[bank].word = accept_issue[ISSUE_IDX_W-1:QUARTER_W];
-      own_bank_write[bank].delta = accept_own[bank%LANES].delta;
-    end
-  end
-
   // Backward and forward syndrome queues
   for (genvar queue = 0; queue < SYN_QUEUES; queue++) begin : g_queue
     acf_syn_queue u_syn_queue (
@@ -292,36 +284,26 @@ module acf_upd_path
       .gen_bank_count   (gen_bank_count)
   );
 
-  // Route each bank write by the role of its memory
-  always_comb begin
-    for (int mem = 0; mem < SET_MEMS; mem++) begin
-      for (int bank = 0; bank < SET_BANKS; bank++) begin
-        own_hit[mem][bank] = own_bank_write[bank].valid && decoded_q == SET_SEL_W'(mem);
-        forward_hit[mem][bank] = queue_commit[1][bank].valid && forward_q == SET_SEL_W'(mem);
-        backward_hit[mem][bank] = queue_commit[0][bank].valid && backward_q == SET_SEL_W'(mem);
-      end
-    end
-  end
-
-  assign bank_busy = own_hit | forward_hit | backward_hit;
-
-  always_comb begin
-    for (int mem = 0; mem < SET_MEMS; mem++) begin
-      for (int bank = 0; bank < SET_BANKS; bank++) begin
-        if (own_hit[mem][bank]) begin
-          mem_write[mem][bank] = own_bank_write[bank];
-        end else if (forward_hit[mem][bank]) begin
-          mem_write[mem][bank] = queue_commit[1][bank];
-        end else if (backward_hit[mem][bank]) begin
-          mem_write[mem][bank] = queue_commit[0][bank];
-        end else if (gen_bank_write[bank].valid && gen_bank_mem[bank] == SET_SEL_W'(mem)) begin
-          mem_write[mem][bank] = gen_bank_write[bank];
-        end else begin
-          mem_write[mem][bank] = '0;
-        end
-      end
-    end
-  end
+  // Route own write-backs, commits and generator words to the banks
+  acf_set_write u_set_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sched_core_flush(sched_core_flush),
+      .accept_valid    (accept_valid),
+      .accept_issue    (accept_issue),
+      .accept_own      (accept_own),
+      .slot_decoded    (decoded_q),
+      .slot_forward    (forward_q),
+      .slot_backward   (backward_q),
+      .queue_commit    (queue_commit),
+      .gen_bank_write  (gen_bank_write),
+      .gen_bank_mem    (gen_bank_mem),
+      .own_hit         (own_hit),
+      .forward_hit     (forward_hit),
+      .backward_hit    (backward_hit),
+      .bank_busy       (bank_busy),
+      .mem_write       (mem_write)
+  );
 
   // Retire scanner
   acf_retire_scan u_retire_scan (

@@ -1,0 +1,97 @@
+// Set memory write routing
+
+module acf_set_write
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+  import acf_upd_path_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         sched_core_flush,
+    input  logic                                         accept_valid,
+    input  logic        [ISSUE_IDX_W-1:0]                accept_issue,
+    input  own_write_t  [      LANES-1:0]                accept_own,
+    input  logic        [  SET_SEL_W-1:0]                slot_decoded,
+    input  logic        [  SET_SEL_W-1:0]                slot_forward,
+    input  logic        [  SET_SEL_W-1:0]                slot_backward,
+    input  bank_write_t [            1:0][SET_BANKS-1:0] queue_commit,
+    input  bank_write_t [  SET_BANKS-1:0]                gen_bank_write,
+    input  logic        [  SET_BANKS-1:0][SET_SEL_W-1:0] gen_bank_mem,
+    output logic        [   SET_MEMS-1:0][SET_BANKS-1:0] own_hit,
+    output logic        [   SET_MEMS-1:0][SET_BANKS-1:0] forward_hit,
+    output logic        [   SET_MEMS-1:0][SET_BANKS-1:0] backward_hit,
+    output logic        [   SET_MEMS-1:0][SET_BANKS-1:0] bank_busy,
+    output bank_write_t [   SET_MEMS-1:0][SET_BANKS-1:0] mem_write
+);
+
+  localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
+
+  logic [LANES-1:0] own_valid_q1;
+  syn_t [LANES-1:0] own_delta_q1;
+  logic [ISSUE_IDX_W-1:0] own_issue_q1;
+  bank_write_t [SET_BANKS-1:0] own_bank_write;
+
+  // Hold the own write-backs for a cycle, so that every set memory write and
+  // the generator's yield come from registers. No lane reads the decoded set's
+  // word in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_valid_q1 <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        own_valid_q1[lane] <= accept_valid && accept_own[lane].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_valid) begin
+      own_issue_q1 <= accept_issue;
+      for (int lane = 0; lane < LANES; lane++) begin
+        own_delta_q1[lane] <= accept_own[lane].delta;
+      end
+    end
+  end
+
+  // Spread the lanes over the banks of their issue cycle
+  always_comb begin
+    for (int bank = 0; bank < SET_BANKS; bank++) begin
+      own_bank_write[bank].valid = own_valid_q1[bank%LANES] && !sched_core_flush
+          && QUARTER_W'(bank / LANES) == own_issue_q1[QUARTER_W-1:0];
+      own_bank_write[bank].word = own_issue_q1[ISSUE_IDX_W-1:QUARTER_W];
+      own_bank_write[bank].delta = own_delta_q1[bank%LANES];
+    end
+  end
+
+  // Route each bank write by the role of its memory
+  always_comb begin
+    for (int mem = 0; mem < SET_MEMS; mem++) begin
+      for (int bank = 0; bank < SET_BANKS; bank++) begin
+        own_hit[mem][bank] = own_bank_write[bank].valid && slot_decoded == SET_SEL_W'(mem);
+        forward_hit[mem][bank] = queue_commit[1][bank].valid && slot_forward == SET_SEL_W'(mem);
+        backward_hit[mem][bank] = queue_commit[0][bank].valid && slot_backward == SET_SEL_W'(mem);
+      end
+    end
+  end
+
+  assign bank_busy = own_hit | forward_hit | backward_hit;
+
+  always_comb begin
+    for (int mem = 0; mem < SET_MEMS; mem++) begin
+      for (int bank = 0; bank < SET_BANKS; bank++) begin
+        if (own_hit[mem][bank]) begin
+          mem_write[mem][bank] = own_bank_write[bank];
+        end else if (forward_hit[mem][bank]) begin
+          mem_write[mem][bank] = queue_commit[1][bank];
+        end else if (backward_hit[mem][bank]) begin
+          mem_write[mem][bank] = queue_commit[0][bank];
+        end else if (gen_bank_write[bank].valid && gen_bank_mem[bank] == SET_SEL_W'(mem)) begin
+          mem_write[mem][bank] = gen_bank_write[bank];
+        end else begin
+          mem_write[mem][bank] = '0;
+        end
+      end
+    end
+  end
+
+endmodule
