@@ -130,7 +130,8 @@ The core is ``acf_dec_core``, which contains three units.
        decoded by each slot, block open state, the retire list and the due
        cycle of each output block
    * - ``acf_upd_path``
-     - Seven set memories, generator buffers, the lane read mux, 16
+     - Seven set memories, their write routing with the held own
+       write-backs, generator buffers, the lane read mux, 16
        ``acf_dec_lane`` instances, acceptance, forward and backward syndrome
        queues and the retire scanner
    * - ``acf_window_mem``
@@ -894,7 +895,9 @@ equal to the XOR of the masks requested for it, and the slot and output
 timing. A bound checker (``acf_syn_inv_chk``) keeps its own copy of the
 blocks of the window, applies every committed flip, and asserts the first
 statement in cycle S_j + 52 of every slot, together with the commit, own
-write-back and freed-set parts of the second. Each syndrome queue has a
+write-back and freed-set parts of the second. It also asserts that the own
+write-backs of every acceptance cycle u are the only writes into the decoded
+set's memory in u + 1. Each syndrome queue has a
 checker of its own (``acf_syn_queue_chk``) that holds a reference queue and
 asserts that entries leave in order, once each, within four cycles, and
 SymbiYosys proves the same properties for every input sequence

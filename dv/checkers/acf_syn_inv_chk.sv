@@ -68,6 +68,13 @@ module acf_syn_inv_chk
   int push_count[SYN_QUEUES];
   int commit_count[SYN_QUEUES];
 
+  // Own write-backs of the last acceptance cycle, due in this one
+  bit own_pending;
+  int own_pending_mem;
+  int own_pending_issue;
+  logic [LANES-1:0] own_pending_used;
+  syn_t own_pending_delta[LANES];
+
   // Output position
   int out_block;
   bit out_bypass;
@@ -80,6 +87,7 @@ module acf_syn_inv_chk
   longint words_compared;
   int recomputed;
   longint flips_applied;
+  longint own_landed;
   longint primer_applied;
   longint pairs_compared;
   int retired_checked;
@@ -91,6 +99,7 @@ module acf_syn_inv_chk
   logic cross_ok;
   logic entries_ok;
   logic own_ok;
+  logic own_land_ok;
   logic flip_ok;
   logic freed_ok;
   logic reuse_ok;
@@ -191,6 +200,7 @@ module acf_syn_inv_chk
       checked_cycle[mem] = -1;
     end
     last_check_cycle = -1;
+    own_pending = 1'b0;
     forming_set = 0;
     out_block = 0;
     clear_slot_sums();
@@ -322,6 +332,9 @@ module acf_syn_inv_chk
            "acceptance of issue cycle %0d without a decoded set or lane results", accept_issue));
       return;
     end
+    own_pending = 1'b1;
+    own_pending_mem = int'(sched_upd_slot.decoded);
+    own_pending_issue = int'(accept_issue);
     for (int lane = 0; lane < LANES; lane++) begin
       dec_result_t result;
       syn_t own_wanted;
@@ -361,6 +374,8 @@ module acf_syn_inv_chk
           else cross_wanted[1][p-ROW_W] = cross_wanted[1][p-ROW_W] ^ position_term[r];
         end
       end
+      own_pending_used[lane]  = own_used;
+      own_pending_delta[lane] = own_wanted;
       if (accept_own[lane].valid != own_used || (own_used && accept_own[lane].delta != own_wanted))
       begin
         own_ok = 1'b0;
@@ -372,6 +387,36 @@ module acf_syn_inv_chk
              own_used,
              own_wanted
              ));
+      end
+    end
+  endfunction
+
+  // Compare the decoded memory's writes with the own write-backs held since acceptance
+  function automatic void check_own_landing();
+    int quarters;
+    quarters = SET_BANKS / LANES;
+    for (int bank = 0; bank < SET_BANKS; bank++) begin
+      int lane;
+      bit wanted;
+      bank_write_t write;
+      lane = bank % LANES;
+      wanted = own_pending_used[lane] && bank / LANES == own_pending_issue % quarters;
+      write = mem_write[own_pending_mem][bank];
+      if (write.valid != wanted || (wanted && (int'(write.word) != own_pending_issue / quarters
+          || write.delta != own_pending_delta[lane]))) begin
+        own_land_ok = 1'b0;
+        note($sformatf(
+             "memory %0d bank %0d write %0b %09h a cycle after issue cycle %0d, expected %0b %09h",
+             own_pending_mem,
+             bank,
+             write.valid,
+             write.delta,
+             own_pending_issue,
+             wanted,
+             own_pending_delta[lane]
+             ));
+      end else if (wanted) begin
+        own_landed++;
       end
     end
   endfunction
@@ -404,6 +449,7 @@ module acf_syn_inv_chk
     words_compared = 0;
     recomputed = 0;
     flips_applied = 0;
+    own_landed = 0;
     primer_applied = 0;
     pairs_compared = 0;
     retired_checked = 0;
@@ -419,6 +465,7 @@ module acf_syn_inv_chk
     cross_ok = 1'b1;
     entries_ok = 1'b1;
     own_ok = 1'b1;
+    own_land_ok = 1'b1;
     flip_ok = 1'b1;
     freed_ok = 1'b1;
     reuse_ok = 1'b1;
@@ -490,6 +537,10 @@ module acf_syn_inv_chk
           end
           held_set[mem] = forming_set;
         end
+
+        // Land the own write-backs of the last acceptance cycle
+        if (own_pending) check_own_landing();
+        own_pending = 1'b0;
 
         // Apply the flips of this acceptance cycle
         if (accept_valid) apply_flips();
@@ -571,6 +622,9 @@ module acf_syn_inv_chk
   a_own_write :
   assert property (@(posedge clk) disable iff (!rst_n) own_ok);
 
+  a_own_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) own_land_ok);
+
   a_flips_found :
   assert property (@(posedge clk) disable iff (!rst_n) flip_ok);
 
@@ -591,13 +645,14 @@ module acf_syn_inv_chk
 
   final
     $display(
-        "acf_syn_inv_chk: %0d slot checks, %0d stored words, %0d retiring sets and %0d recomputed codewords compared, %0d flips and %0d primer flips applied, %0d output row pairs compared",
+        "acf_syn_inv_chk: %0d slot checks, %0d stored words, %0d retiring sets and %0d recomputed codewords compared, %0d flips and %0d primer flips applied, %0d own write-backs landed, %0d output row pairs compared",
         slot_checks,
         words_compared,
         retired_checked,
         recomputed,
         flips_applied,
         primer_applied,
+        own_landed,
         pairs_compared
     );
 

@@ -44,6 +44,8 @@ module acf_upd_path_chk
   localparam int unsigned COMMIT_LAST = SLOT_CYCLES - 2;
   localparam int unsigned DRAINED_PHASE = SLOT_CYCLES - 1;
   localparam int unsigned LANE_TO_ACCEPT = REQ_STAGES;
+  localparam int unsigned OWN_FIRST = ACCEPT_DELAY + 1;
+  localparam int unsigned OWN_LAST = ISSUE_CYCLES + ACCEPT_DELAY;
 
   flip_group_t [REQS-1:0] flip_u;
   logic [LANE_TO_ACCEPT:1][ISSUE_IDX_W-1:0] lane_issue_q;
@@ -346,6 +348,16 @@ module acf_upd_path_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !sched_upd_slot.active || sched_upd_slot.phase == DEC_SLOT_PHASE_W'(DRAINED_PHASE)
         |-> syn_queues_empty);
+
+  a_own_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|own_hit) |-> $past(accept_valid) && !sched_core_flush && sched_upd_slot.active
+        && sched_upd_slot.phase >= DEC_SLOT_PHASE_W'(OWN_FIRST)
+        && sched_upd_slot.phase <= DEC_SLOT_PHASE_W'(OWN_LAST));
+
+  a_own_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|own_hit) |-> (|own_hit[sched_upd_slot.decoded]));
 
   a_bank_single_writer :
   assert property (@(posedge clk) disable iff (!rst_n) bank_single_writer);

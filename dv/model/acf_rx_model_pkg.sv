@@ -638,6 +638,12 @@ package acf_rx_model_pkg;
     syndrome_t cross_applied[2][CW_PER_SET];
     syndrome_t cross_committed[2][CW_PER_SET];
 
+    // Own write-backs of the last acceptance cycle, written a cycle later
+    bit own_held;
+    int own_held_set;
+    int own_held_issue;
+    syndrome_t own_held_delta[LANES];
+
     // Lane results between issue and acceptance
     bit pipe_valid[16];
     int pipe_set[16];
@@ -745,6 +751,7 @@ package acf_rx_model_pkg;
         end
       end
       for (int i = 0; i < 16; i++) pipe_valid[i] = 0;
+      own_held = 0;
       for (int k = 0; k < WORDS_PER_FRAME; k++) primer_flips[k] = '0;
       table_flag.delete();
       table_count.delete();
@@ -812,6 +819,8 @@ package acf_rx_model_pkg;
         fail($sformatf("read of set %0d, memory %0d holds %0d", set, index, owner[index]));
         return '0;
       end
+      if (own_held && own_held_set == set && r / LANES == own_held_issue)
+        fail($sformatf("read of set %0d codeword %0d before its own write-back lands", set, r));
       return memory[index][r];
     endfunction
 
@@ -1272,6 +1281,7 @@ package acf_rx_model_pkg;
       queue_update_t updates[$];
       syndrome_t own_delta[LANES];
       int own_set;
+      bit own_taken;
       int own_issue;
       longint phase_epoch;
 
@@ -1328,9 +1338,11 @@ package acf_rx_model_pkg;
       deferred_count = 0;
       own_set = 0;
       own_issue = 0;
+      own_taken = 0;
       for (int l = 0; l < LANES; l++) own_delta[l] = '0;
       if (pipe_valid[accept_index]) begin
         pipe_valid[accept_index] = 0;
+        own_taken = 1;
         own_set = pipe_set[accept_index];
         own_issue = pipe_issue[accept_index];
         deferred_count = accept_groups(accept_index, fm_pop, updates, own_delta);
@@ -1394,9 +1406,16 @@ package acf_rx_model_pkg;
         if (q >= SYN_QUEUES && queues[q].size() > max_fm_occ) max_fm_occ = queues[q].size();
       end
 
-      // End of cycle: own write-backs
-      for (int l = 0; l < LANES; l++)
-      if (own_delta[l] != '0) write_set(own_set, LANES * own_issue + l, own_delta[l], "own");
+      // End of cycle: own write-backs of the acceptance cycle before, then hold this one's
+      if (own_held) begin
+        for (int l = 0; l < LANES; l++)
+        if (own_held_delta[l] != '0)
+          write_set(own_held_set, LANES * own_held_issue + l, own_held_delta[l], "own");
+      end
+      own_held = own_taken;
+      own_held_set = own_set;
+      own_held_issue = own_issue;
+      own_held_delta = own_delta;
       deferred_shown = deferred_count;
       deferred_total += deferred_count;
 
