@@ -1,0 +1,41 @@
+// Retire scanner with its driving registers for unit synthesis
+
+module acf_retire_scan_unit
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+  import acf_upd_path_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        sched_core_flush,
+    input  set_event_t                                  retire_event,
+    input  logic         [SET_MEMS-1:0][CW_PER_SET-1:0] nonzero,
+    output logic         [SET_MEMS-1:0]                 retire_mem_free,
+    output scan_result_t                                upd_window_scan
+);
+
+  set_event_t sched_upd_retire;
+  logic [SET_MEMS-1:0][CW_PER_SET-1:0] mem_nonzero;
+
+  // Register the inputs that the scheduler and the set memories drive
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_upd_retire <= '0;
+      mem_nonzero      <= '0;
+    end else begin
+      sched_upd_retire <= retire_event;
+      mem_nonzero      <= nonzero;
+    end
+  end
+
+  acf_retire_scan u_retire_scan (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sched_core_flush(sched_core_flush),
+      .sched_upd_retire(sched_upd_retire),
+      .mem_nonzero     (mem_nonzero),
+      .retire_mem_free (retire_mem_free),
+      .upd_window_scan (upd_window_scan)
+  );
+
+endmodule

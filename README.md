@@ -131,8 +131,11 @@ its own with its ports at zero delay, so a path that crosses units is not in
 these figures. The ranking stage and the acceptance cycle route their queue
 ports through small selection modules, which `make synth` maps once each. With
 them the ranking stage has 526,994 cells and the acceptance cycle 202,521. The
-slowest unit, the retire scan, starts at an input port that a scheduler flop
-drives, so its slack at the top will be lower. The flip map's own logic
+slowest unit, the retire scan, starts at a scheduler flop and at the set
+memories' nonzero flags. Timed with those registers in front of it
+(`make unit-synth UNIT=acf_retire_scan_unit UNIT_LIST=syn/acf_retire_scan_unit.f`,
+10,396 cells, 4,500 flops), it has 748 ps of slack, so its input is not
+registered again. The flip map's own logic
 outside its banks, mostly the read-side selection, is about 797,000 cells.
 
 The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
@@ -167,7 +170,7 @@ queue and cycle.
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
-| `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, runs from the reset synchronizer through one inverter that drives 27,167 loads to `pready`, because nets between units are not buffered before placement, and `pready` follows the synchronized reset through logic. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
+| `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, runs from the reset synchronizer through one inverter that drives 27,167 loads to `pready`, because nets between units are not buffered before placement, and `pready` follows the synchronized reset through logic. The next group, about -3,150 ps, ended at the set memories' `word_nonzero_q` flags, after the acceptance decision, the own write-back, the write routing and the generator's yield. The own write-backs are now held for a cycle in `acf_set_write`, so every set-memory write and the generator's yield come from registers. The write side (write routing, generator buffers and one set memory, with registers in front of every input that a flop drives in the design) has 1,705 ps of slack, 285,087 cells and 34,073 flops (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`), and its worst path runs from the flush through the generator's yield, the write routing and the XOR into a nonzero flag in 26 cells. The whole hierarchy has not been timed again since, and no other path between units has been fixed. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
 | `make pnr` is not built | Not started. Past 40,000 cells the flow has to run unit by unit or at reduced sizes, and no unit has been taken through it yet |
 | The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
 | Only the syndrome queue and the client channel FIFO are proved | The flip-map queues with their tail merge and the receive GCC FIFO are checked in simulation only. The GCC FIFO's depth comes from the package, so a proof at a small size needs a depth parameter first |
