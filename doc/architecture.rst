@@ -427,10 +427,10 @@ its ports.
      - none, the scan reads the nonzero bits
 
 The own write-backs of acceptance cycle u are held in a register and written
-at the end of u + 1, in S_j + 9 .. S_j + 48. Every write into a set memory,
-and the choice of the generator FIFO, is then made from registers, because
-the acceptance cycle has no time left for the XOR write. No read sees the
-delay. Codeword 16c + l of set s is read only in issue cycle c of a slot, and
+at the end of u + 1, in S_j + 9 .. S_j + 48. The acceptance cycle has no
+time left for the XOR write, and with the register every write into a set
+memory and the choice of the generator FIFO depend on registers only. No read
+sees the delay. Codeword 16c + l of set s is read only in issue cycle c of a slot, and
 the next read of set s is in the following slot at the earliest, in
 S_j + 53. Invariant 1 is checked in S_j + 52 and the retire scan reads only
 the retiring set, which is never the decoded one.
