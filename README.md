@@ -135,8 +135,11 @@ its own with its ports at zero delay, so a path that crosses units is not in
 these figures. The ranking stage and the acceptance cycle route their queue
 ports through small selection modules, which `make synth` maps once each. With
 them the ranking stage has 526,994 cells and the acceptance cycle 202,521. The
-slowest unit, the retire scan, starts at an input port that a scheduler flop
-drives, so its slack at the top will be lower. The flip map's own logic
+slowest unit, the retire scan, starts at a scheduler flop and at the set
+memories' nonzero flags. Timed with those registers in front of it
+(`make unit-synth UNIT=acf_retire_scan_unit UNIT_LIST=syn/acf_retire_scan_unit.f`,
+10,396 cells, 4,500 flops), it has 748 ps of slack, so its input is not
+registered again. The flip map's own logic
 outside its banks, mostly the read-side selection, is about 797,000 cells.
 
 The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
