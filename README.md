@@ -180,7 +180,7 @@ every reset pin tied off fails the same check, with 1,109 errors.
 
 | Issue | Reason |
 |---|---|
-| The top-level, decoding-core and window-memory tests have not been run since the reset release moved to the third cycle after `rst_n` rises | The change passed `make lint` and the three `ctl_*` tests. The testbenches now take the release cycle from the interface specification, and the checkers of the decoding core, the window memory and the receive timing take the staged resets, but the builds of `tb_top`, `tb_dec_core` and `tb_window_mem` had not finished, and `make elab` was not run for lack of memory |
+| The top-level and window-memory tests have not been run since the reset release moved to the third cycle after `rst_n` rises | The change passed `make lint`, the three `ctl_*` tests and `dec_core_clean_w2`, `dec_core_relock`, `dec_core_ratio_1e-3_w2` and `dec_core_inflight_w2`. The testbenches now take the release cycle from the interface specification, and the checkers of the decoding core, the window memory and the receive timing take the staged resets, but the builds of `tb_top` and `tb_window_mem` had not finished, and `make elab` was not run for lack of memory |
 | `make gls` has run only its X checks, on eight units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_tx` and `acf_line_stage` were not run. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
 | `cn_lock_offsets_0-47` in `make test`, and the four `cn_lock_offsets_*` ranges of `make regress`, fail and are flagged known | After an RX_SRST release the aligner can count a marker whose bits reached it in the last cycles of the reset, and then locks one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, 5 cycles after the marker sent in 27,256, where the model waits for the marker of cycle 27,576). The interface specification does not say whether a marker already in the aligner's search pipeline at the release counts, so neither the RTL nor the model has been changed. `rx_lock_offsets` checks seven offsets in the same way and could meet the case with another seed |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
