@@ -25,8 +25,15 @@ module acf_flip_map
 );
 
   out_pair_t [PAIR_SLOTS-1:0] read_pair;
-  logic [PAIR_SLOTS-1:0][FM_ROW_W-1:0] row_q1;
-  logic [PAIR_SLOTS-1:0][FM_COL_W-1:0] rotate_q1;
+  logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select;
+  logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select_q1;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COLS-1:0] column_select;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COLS-1:0] column_select_q1;
+  logic [PAIR_SLOTS-1:0][FM_COLS-1:0] column_tag;
+  logic [PAIR_SLOTS-1:0][FM_COLS-1:0][FM_SEG_W-1:0] column_forward;
+  logic [PAIR_SLOTS-1:0][FM_COLS-1:0][FM_SEG_W-1:0] column_ram_word;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0] segment_tag;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] segment_forward;
 
   logic [FM_BANKS-1:0] bank_out_read;
   logic [FM_BANKS-1:0][FM_ADDR_W-1:0] bank_out_addr;
@@ -81,30 +88,74 @@ module acf_flip_map
     end
   end
 
-  // Collect the tags and forwarded masks of each segment
-  always_ff @(posedge clk) begin
+  // Decode the row and the column of every segment of each slot
+  always_comb begin
     for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
-      row_q1[slot]    <= read_pair[slot].row;
-      rotate_q1[slot] <= read_pair[slot].rotate;
+      for (int row = 0; row < FM_ROWS; row++) begin
+        row_select[slot][row] = read_pair[slot].row == FM_ROW_W'(row);
+      end
       for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
-        int bank;
-        bank = int'(read_pair[slot].row) * FM_COLS +
-            int'(fm_col(FM_COL_W'(segment), read_pair[slot].rotate));
-        map_tag_q1[slot][segment]     <= bank_out_tag[bank];
-        map_forward_q1[slot][segment] <= bank_out_forward[bank];
+        for (int col = 0; col < FM_COLS; col++) begin
+          column_select[slot][segment][col] = fm_col(FM_COL_W'(segment), read_pair[slot].rotate) ==
+              FM_COL_W'(col);
+        end
       end
     end
   end
 
-  // Collect the RAM words one cycle later
+  // Keep the selects for the RAM words of the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_select_q1    <= '0;
+      column_select_q1 <= '0;
+    end else begin
+      row_select_q1    <= row_select;
+      column_select_q1 <= column_select;
+    end
+  end
+
+  // Take each column from the rows read
+  always_comb begin
+    for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
+      for (int col = 0; col < FM_COLS; col++) begin
+        column_tag[slot][col]      = 1'b0;
+        column_forward[slot][col]  = '0;
+        column_ram_word[slot][col] = '0;
+        for (int row = 0; row < FM_ROWS; row++) begin
+          column_tag[slot][col] = column_tag[slot][col]
+              | (row_select[slot][row] & bank_out_tag[row*FM_COLS+col]);
+          column_forward[slot][col] = column_forward[slot][col]
+              | ({FM_SEG_W{row_select[slot][row]}} & bank_out_forward[row*FM_COLS+col]);
+          column_ram_word[slot][col] = column_ram_word[slot][col]
+              | ({FM_SEG_W{row_select_q1[slot][row]}} & bank_ram_rdata[row*FM_COLS+col]);
+        end
+      end
+    end
+  end
+
+  // Rotate the columns into segments
   always_comb begin
     for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
       for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
-        int bank;
-        bank = int'(row_q1[slot]) * FM_COLS + int'(fm_col(FM_COL_W'(segment), rotate_q1[slot]));
-        map_ram_word[slot][segment] = bank_ram_rdata[bank];
+        segment_tag[slot][segment]     = 1'b0;
+        segment_forward[slot][segment] = '0;
+        map_ram_word[slot][segment]    = '0;
+        for (int col = 0; col < FM_COLS; col++) begin
+          segment_tag[slot][segment] = segment_tag[slot][segment]
+              | (column_select[slot][segment][col] & column_tag[slot][col]);
+          segment_forward[slot][segment] = segment_forward[slot][segment]
+              | ({FM_SEG_W{column_select[slot][segment][col]}} & column_forward[slot][col]);
+          map_ram_word[slot][segment] = map_ram_word[slot][segment]
+              | ({FM_SEG_W{column_select_q1[slot][segment][col]}} & column_ram_word[slot][col]);
+        end
       end
     end
+  end
+
+  // Register the segments
+  always_ff @(posedge clk) begin
+    map_tag_q1     <= segment_tag;
+    map_forward_q1 <= segment_forward;
   end
 
 endmodule
