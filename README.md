@@ -119,7 +119,7 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | acf_out_seq | `make synth` | 1 | 768 | 105 | 0 | 2,256 |
 | acf_delay_line | `make synth` | 1 | 38,210 | 6,434 | 40 | 1,748 |
 | acf_fm_bank, with its RAM macro | `make synth` | 80 | 10,707 | 1,467 | 1 | 2,228 |
-| acf_flip_map, with its 80 banks | `make synth` | 1 | 1,653,336 | 119,944 | 80 | 1,661 |
+| acf_flip_map, with its 80 banks | `make synth` | 1 | 932,371 | 120,012 | 80 | not timed |
 | acf_out_merge | `make synth` | 1 | 71,792 | 17,463 | 0 | 1,483 |
 | acf_rx_deframer | `make synth` | 1 | 63,467 | 13,697 | 0 | 1,955 |
 | acf_client_rx | `make synth` | 1 | 80,042 | 5,077 | 0 | 2,095 |
@@ -133,7 +133,13 @@ ports through small selection modules, which `make synth` maps once each. With
 them the ranking stage has 526,994 cells and the acceptance cycle 202,521. The
 slowest unit, the retire scan, starts at an input port that a scheduler flop
 drives, so its slack at the top will be lower. The flip map's own logic
-outside its banks, mostly the read-side selection, is about 797,000 cells.
+outside its banks is 75,811 cells, 2,652 of them flops. It takes each column
+of an output read from the banks of the row read and then rotates the five
+columns into segments. These counts are the synthesis statistics of the
+flip map and its bank, because the timing run of the rebuilt flip map did not
+finish, so its slack is not given. The figures of `acf_top` were measured
+while the flip map still selected each segment from all 80 banks with about
+797,000 cells.
 
 The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
 stages. Its slowest stage now holds the inverse table and two
@@ -166,7 +172,7 @@ queue and cycle.
 | `cn_lock_offsets_0-47` in `make test`, and the four `cn_lock_offsets_*` ranges of `make regress`, fail and are flagged known | After an RX_SRST release the aligner can count a marker whose bits reached it in the last cycles of the reset, and then locks one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, 5 cycles after the marker sent in 27,256, where the model waits for the marker of cycle 27,576). The interface specification does not say whether a marker already in the aligner's search pipeline at the release counts, so neither the RTL nor the model has been changed. `rx_lock_offsets` checks seven offsets in the same way and could meet the case with another seed |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
-| The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
+| The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, runs from the reset synchronizer through one inverter that drives 27,167 loads to `pready`, because nets between units are not buffered before placement, and `pready` follows the synchronized reset through logic. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
 | `make pnr` is not built | Not started. Past 40,000 cells the flow has to run unit by unit or at reduced sizes, and no unit has been taken through it yet |
 | The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
