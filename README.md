@@ -123,7 +123,7 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | acf_out_seq | `make synth` | 1 | 768 | 105 | 0 | 2,256 |
 | acf_delay_line | `make synth` | 1 | 38,210 | 6,434 | 40 | 1,748 |
 | acf_fm_bank, with its RAM macro | `make synth` | 80 | 10,707 | 1,467 | 1 | 2,228 |
-| acf_flip_map, with its 80 banks | `make synth` | 1 | 1,653,336 | 119,944 | 80 | 1,661 |
+| acf_flip_map, with its 80 banks | `make synth` | 1 | 932,371 | 120,012 | 80 | not timed |
 | acf_out_merge | `make synth` | 1 | 71,792 | 17,463 | 0 | 1,483 |
 | acf_rx_deframer | `make synth` | 1 | 63,467 | 13,697 | 0 | 1,955 |
 | acf_client_rx | `make synth` | 1 | 80,042 | 5,077 | 0 | 2,095 |
@@ -140,7 +140,13 @@ memories' nonzero flags. Timed with those registers in front of it
 (`make unit-synth UNIT=acf_retire_scan_unit UNIT_LIST=syn/acf_retire_scan_unit.f`,
 10,396 cells, 4,500 flops), it has 748 ps of slack, so its input is not
 registered again. The flip map's own logic
-outside its banks, mostly the read-side selection, is about 797,000 cells.
+outside its banks is 75,811 cells, 2,652 of them flops. It takes each column
+of an output read from the banks of the row read and then rotates the five
+columns into segments. These counts are the synthesis statistics of the
+flip map and its bank, because the timing run of the rebuilt flip map did not
+finish, so its slack is not given. The figures of `acf_top` were measured
+while the flip map still selected each segment from all 80 banks with about
+797,000 cells.
 
 The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
 stages. Its slowest stage now holds the inverse table and two
@@ -191,7 +197,7 @@ every reset pin tied off fails the same check, with 1,109 errors.
 | `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` stay flagged known until they are run again | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST and locked one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, where the model waits for the marker of cycle 27,576). The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. The `frame_aligner_*` tests pass with the change, but the top-level tests have not been run with it yet, so the flags are kept |
 | Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
-| The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
+| The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, ran from the reset synchronizer through one inverter that drove 27,167 loads to `pready`, because nets between units are not buffered before placement and `pready` followed the synchronized reset. The RTL now drives `pready` from a flop of its own and releases the reset to each unit and to each subunit of the decoding core and the window memory through a register stage of its own, which moves the end of reset from the second to the third cycle after `rst_n` rises. The top has not been timed again since that change. The largest stage, the flip map's, drives about 11,800 reset pins of its 80 banks (147 each in the `acf_fm_bank` netlist), because the flip map passes one reset to all of them. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
 | `make pnr` is not built | Not started. Past 40,000 cells the flow has to run unit by unit or at reduced sizes, and no unit has been taken through it yet |
 | The cover points of the test plan have not been run on the whole test list | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`), and `make coverage` now fails on a cover property or bin that no test hit and that has no exclusion. Unit runs hit `c_limit_load_out_of_frame` (`ctl_regs`), `c_chan_switch` and `c_chan_adopt_first_frame` (`deframer_chan_relock`, `deframer_mode_errors`, `deframer_reset_in_frame`), `c_gcc_held_in_srst` (`deframer_gcc_srst`) and the forwarding and tail-merge covers of the window memory checker (`window_mem_*`). The points of `acf_dec_core_cov` and of the transmit checkers have not run, because the builds of `tb_top` and `tb_dec_core` did not finish on the loaded shared machine. The new tests `dec_core_column_w2` (line errors every 1,280 bits and a 16-row column burst, nothing deferred) and `rx_bursts_w3` to `rx_bursts_w5` (row bursts of 16, 96 and 640 bits at W = 3 to 5, for the empty bins of the cross of W with burst length) have not run yet either, so no exclusion has been written |
