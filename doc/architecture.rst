@@ -252,6 +252,9 @@ Constants
    * - ``FM_Q_DEPTH``
      - 4
      - Entries per flip-map queue
+   * - ``FM_KEEP``
+     - 1
+     - Flip-map entries that a forward group leaves free in a closing slot
    * - ``SCAN_OFFSET``
      - 52
      - First retire scan, cycles after the epoch start
@@ -547,9 +550,11 @@ dropped flips join no group.
        These come from lanes 2i and 2i + 1, which share row pair 8c + i, so a
        group has at most six flips
 
-Within each queue, the groups of an acceptance cycle are ranked from 0 by
-their lowest member lane, then by ascending target (codeword or flip-map
-address). The rank counts every group, whatever happens to it.
+Within each queue, the groups of an acceptance cycle are ranked from 0. In a
+flip-map queue every backward group ranks before every forward group. Groups
+of one direction rank by their lowest member lane, then by ascending target
+(codeword or flip-map address). A syndrome queue only ever holds groups of one
+direction. The rank counts every group, whatever happens to it.
 
 The request stages form the groups, their ranks and their values from the
 lane results alone, because nothing in them depends on the queues. The
@@ -563,7 +568,9 @@ the start of u, pop[q] says that q removes its head in u, and
 free[q] = DEPTH - occ[q] + pop[q] is the room left once the head has gone. A
 syndrome queue never merges into an entry it already holds. A flip-map queue
 has a tail when occ[q] - pop[q] >= 1, and the tail is its newest entry, which
-stays past u.
+stays past u. A slot is closing when it is slot 0 and its backward flips are
+eligible, that is when epoch m is not a growth epoch and a_m >= 2, so that
+B_(a_m - 1) closes at the end of the slot.
 
 .. code-block:: text
 
@@ -573,7 +580,8 @@ stays past u.
    flip-map group g of rank n in queue q:
        merge[g] = q has a tail and the target of g equals the tail's address
        m        = 1 when a group of lower rank in q has merge set, else 0
-       fits[g]  = n < FM_NEW_MAX  and  (merge[g]  or  n - m < free[q])
+       keep[g]  = FM_KEEP when g is forward and the slot is closing, else 0
+       fits[g]  = n < FM_NEW_MAX  and  (merge[g]  or  n - m < free[q] - keep[g])
 
    syndrome group g:
        accepted[g] = fits[g]  and  fits[h] for the flip-map group h
@@ -592,8 +600,7 @@ flips when their syndrome groups are deferred. A lane with at least one
 deferred flip is counted once on ``core_ctl_deferred`` in cycle u + 1, which is
 0 in every cycle that does not follow an acceptance cycle. Deferred flips stay
 in the lane's syndrome and are found again on the set's next decode, unless
-their block has closed by then. This matters for slot 0, whose flips into
-B_(a_m - 1) are dropped in every later slot, so a deferred one is lost.
+their block has closed by then (see Closing flips).
 
 At the end of u the queues take their accepted groups in rank order.
 
@@ -610,9 +617,58 @@ At the end of u the queues take their accepted groups in rank order.
    the head leaves at the end of u when pop[q]
 
 A queue never holds more than its depth, because a group that appends has
-n - m < free[q] and at most n - m groups append before it. A target can be held
-by more than one entry of a queue. The syndrome commits and the output merge
-XOR every entry, so this changes no result.
+n - m < free[q] and at most n - m groups append before it. For the same reason
+a forward group that appends in a closing slot leaves at least ``FM_KEEP``
+entries free at the end of u. A target can be held by more than one entry of a
+queue. The syndrome commits and the output merge XOR every entry, so this
+changes no result.
+
+Closing flips
+~~~~~~~~~~~~~
+
+The backward flips of a closing slot are its closing flips. They correct
+B_(a_m - 1), which closes at the end of the slot, and their crossing codewords
+lie in the set that retires in E_m + 52, so a closing flip that is deferred is
+dropped in every later slot and its bit stays wrong. The rule protects them in
+two ways. Their flip-map groups rank before forward groups, so a forward word
+never takes a port that a closing group needs. In a closing slot a forward
+flip-map group keeps ``FM_KEEP`` entries of its queue free, so forward entries
+never fill a queue that a closing group needs later. The backward syndrome
+queues of a closing slot carry closing groups only, and the flip-map queues
+are empty at E_m + 8, because the last acceptance of the previous epoch is in
+E_m - 8 at the latest and a bank writes its four queued entries and one in
+flight within 12 cycles.
+
+A closing flip is accepted when both of these hold for the closing groups of
+its slot, counted over the issue cycles up to and including its own:
+
+- its backward syndrome queue receives at most two closing groups in one issue
+  cycle and at most n + 3 in any n consecutive issue cycles, and
+- its flip-map bank receives no two closing groups within three consecutive
+  issue cycles.
+
+The first condition keeps the queue at most 3 entries full whenever a second
+group arrives, since the queue takes at most two groups a cycle and commits one.
+For the second, forward groups leave the bank's queue at most
+``FM_Q_DEPTH`` - ``FM_KEEP`` entries full, so only a closing group can fill it.
+The queue then writes an entry within three cycles, because a
+read-modify-write takes two cycles and an output read delays it by at most one
+in that time, since two reads of one bank are at least 8 cycles apart. The
+closing group of rank 0 therefore finds room.
+
+No rule within the present queues and schedule accepts every closing flip. At
+W = 5 and 6 set a_m is decoded by slot 0 alone in epoch m and never again, so a
+closing flip must be taken in its own acceptance cycle, and a flip-map bank
+takes at most ``FM_NEW_MAX`` groups in a cycle. When codeword 16c of set a_m
+has its three errors in rows 0, 160 and 320 of column 16c of B_(a_m - 1), the
+three flips fall into three words of flip-map bank (0, 0), so one of them is
+deferred whatever the ranking. In the same way, ten closing flips in rows q,
+q + 64, ..., q + 576 of one issue cycle need ten entries of backward syndrome
+queue q at once. Taking such patterns whole would need storage for held groups
+with several writes per queue and cycle, which is far larger than the
+acceptance. Their bits stay wrong, and since the stored syndromes still match
+the data, the scan of the retiring set counts the rows that hold them like any
+other uncorrected error.
 
 Queue budget
 ~~~~~~~~~~~~
@@ -665,7 +721,10 @@ Two cases follow from these rules.
   slot 0's commits.
 
 In steady state the outgoing block B_(m-W) takes flips from slot 0 only, and
-those flips update the retiring set like any other crossing set.
+those flips update the retiring set like any other crossing set. These are the
+closing flips of the Acceptance and queues section. A closing flip that is
+deferred is dropped later, so it stays wrong, and the scan still counts the
+row that holds it.
 
 Window changes and loss of frame
 --------------------------------
@@ -957,8 +1016,18 @@ the checker to catch a broken invariant even when the output still matches.
        lanes 2i and 2i + 1 loses one flip whose forward syndrome group is
        deferred and appends only the other flips' bits. A forward syndrome
        group is deferred whole when the flip-map group of one of its flips
-       does not fit. DEFERRED counts each lane with a deferred flip once, and
-       dropped and primer flips never count.
+       does not fit. In a closing slot, a backward group takes the flip-map
+       port ahead of a forward word of a lower lane, and a forward group is
+       deferred when it would leave fewer than ``FM_KEEP`` entries free.
+       DEFERRED counts each lane with a deferred flip once, and dropped and
+       primer flips never count. The residual bits of each block match the
+       model, and every deferred closing flip falls outside the conditions of
+       Closing flips.
+   * - Closing flips under queue pressure
+     - Random errors at 4e-3 at every W, and in every block eight clusters of
+       two rows of one backward syndrome queue with four errors each in one
+       issue cycle. No closing flip that meets the conditions of Closing flips
+       is deferred, and the number of deferred closing flips is reported.
    * - Column patterns
      - Line errors every 1,280 bits (ERR_GAP = 1280), which put an error at
        column 639 of every odd row, and a column burst of 16 rows within one

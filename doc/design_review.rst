@@ -130,8 +130,8 @@ the specification was changed for each before its RTL landed.
    * - AR-6
      - A flip of slot 0 into B_(a_m - 1) that is deferred is dropped in every later slot of the epoch, because its block has closed, so it is lost.
      - Residual error
-     - None in the rule. The specification states the loss. Deferral in slot 0 needs a full queue or a port limit, which the random model runs have not shown at the tested ratios.
-     - ``dec_core_accept_w2`` makes slot-0 deferrals into B_(a_m - 1) from a syndrome-queue port limit, a full syndrome queue and a full flip-map queue. The dropped flips leave 4, 4 and 2 bits wrong, in the RTL and the model alike
+     - Backward groups rank before forward groups in every flip-map queue, and in a closing slot a forward flip-map group leaves ``FM_KEEP`` entries free. A closing flip is then accepted whenever its backward syndrome queue and its flip-map bank meet the conditions of the architecture document, section Closing flips. Patterns beyond them, such as three closing flips into one flip-map bank in one issue cycle, still lose flips, and no rule within the present queues and schedule avoids that.
+     - ``rx_model_squeeze_4e-3`` adds clusters of stalled rows to random errors at 4e-3 and checks that no closing flip within the conditions is deferred. ``dec_core_accept_w2`` makes slot-0 deferrals from a syndrome-queue port limit, a full syndrome queue and a full flip-map queue, and its residual bits follow the model, at the RTL and in the model alike
    * - AR-7
      - The deferred-lane output could be read as held between acceptance cycles, which would count one deferral many times.
      - Wrong counter
