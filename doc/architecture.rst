@@ -1024,10 +1024,14 @@ the checker to catch a broken invariant even when the output still matches.
        model, and every deferred closing flip falls outside the conditions of
        Closing flips.
    * - Closing flips under queue pressure
-     - Random errors at 4e-3 at every W, and in every block eight clusters of
-       two rows of one backward syndrome queue with four errors each in one
-       issue cycle. No closing flip that meets the conditions of Closing flips
-       is deferred, and the number of deferred closing flips is reported.
+     - Random errors at 1e-3 and at 4e-3 at every W. Every block also gets
+       eight clusters of two rows of one backward syndrome queue, with four
+       errors each in one issue cycle, and four trains into one flip-map bank,
+       with a forward word every other issue cycle and a row with four errors
+       every third. No closing flip that meets the conditions of Closing flips
+       is deferred. At W = 2 some issue cycle has two closing groups in one
+       syndrome queue and some forward word shares a bank with a closing
+       group. The number of deferred closing flips is reported.
    * - Column patterns
      - Line errors every 1,280 bits (ERR_GAP = 1280), which put an error at
        column 639 of every odd row, and a column burst of 16 rows within one
