@@ -26,7 +26,7 @@ module acf_accept_unit
 
   logic group_rank_valid_q1;
   logic group_rank_parity_q1;
-  logic group_rank_forward_first_q1;
+  logic group_rank_closing_q1;
   logic [FM_ADDR_W-1:0] group_rank_forward_addr_q1;
   logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1;
   flip_group_t [REQS-1:0] group_rank_flip_q1;
@@ -55,7 +55,7 @@ module acf_accept_unit
       .cross_forward              (cross_forward),
       .group_rank_valid_q1        (group_rank_valid_q1),
       .group_rank_parity_q1       (group_rank_parity_q1),
-      .group_rank_forward_first_q1(group_rank_forward_first_q1),
+      .group_rank_closing_q1      (group_rank_closing_q1),
       .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
       .group_rank_order_q1        (group_rank_order_q1),
       .group_rank_flip_q1         (group_rank_flip_q1)
@@ -67,7 +67,7 @@ module acf_accept_unit
       .sched_core_flush           (sched_core_flush),
       .group_rank_valid_q1        (group_rank_valid_q1),
       .group_rank_parity_q1       (group_rank_parity_q1),
-      .group_rank_forward_first_q1(group_rank_forward_first_q1),
+      .group_rank_closing_q1      (group_rank_closing_q1),
       .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
       .group_rank_order_q1        (group_rank_order_q1),
       .group_rank_flip_q1         (group_rank_flip_q1),

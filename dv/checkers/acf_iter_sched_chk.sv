@@ -177,7 +177,13 @@ module acf_iter_sched_chk
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
-      sched_upd_slot.active |-> sched_upd_slot.column_kind inside {FLIP_DROP, FLIP_OWN, FLIP_APPLY});
+      sched_upd_slot.active |-> sched_upd_slot.column_kind inside {FLIP_DROP, FLIP_OWN, FLIP_APPLY, FLIP_CLOSE});
+
+  // Only slot 0 closes a block, and it applies its backward flips only then
+  assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
+      sched_upd_slot.active |-> (sched_upd_slot.column_kind == FLIP_CLOSE)
+      == (sched_upd_slot.slot == '0 && sched_upd_slot.column_kind != FLIP_DROP
+          && sched_upd_slot.column_kind != FLIP_OWN));
 
   // Effective window grows by at most one per epoch
   assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush) $changed(
@@ -214,7 +220,7 @@ module acf_iter_sched_chk
       sched_upd_slot.active |-> open_now[sched_upd_slot.decoded]);
 
   assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
-      sched_upd_slot.active && sched_upd_slot.column_kind == FLIP_APPLY
+      sched_upd_slot.active && sched_upd_slot.column_kind inside {FLIP_APPLY, FLIP_CLOSE}
       && sched_upd_slot.phase <= DEC_SLOT_PHASE_W'(LAST_ACCEPT) |-> open_now[sched_upd_slot.backward]);
 
   // Retire exactly the closed blocks, in order, from the scan offset on

@@ -373,12 +373,14 @@ package acf_rx_model_pkg;
     int        fm_bit;
     int        syn_group;
     int        fm_group;
+    bit        closing;
     bit        accepted;
   } flip_t;
 
   // Group of flips bound for one queue
   typedef struct {
     bit       is_fm;
+    bit       backward;
     int       queue;
     int       target;
     int       lane;
@@ -411,12 +413,26 @@ package acf_rx_model_pkg;
     bit lane_deferred[LANES];
     longint unfit_port[2];
     longint unfit_depth[2];
+    bit closing;
+    longint closing_deferred;
+    longint closing_inside;
+    longint closing_pairs;
+    longint closing_shared;
+    longint closing_kept;
+    int closing_counts[ALL_QUEUES][$];
+    int closing_last[ALL_QUEUES];
+    bit closing_outside[ALL_QUEUES];
 
     function new();
       for (int kind = 0; kind < 2; kind++) begin
         unfit_port[kind]  = 0;
         unfit_depth[kind] = 0;
       end
+      closing_deferred = 0;
+      closing_inside = 0;
+      closing_pairs = 0;
+      closing_shared = 0;
+      closing_kept = 0;
       for (int q = 0; q < ALL_QUEUES; q++) begin
         depth[q]   = (q < SYN_QUEUES) ? SYN_Q_DEPTH : FM_Q_DEPTH;
         new_max[q] = (q < SYN_QUEUES) ? SYN_NEW_MAX : FM_NEW_MAX;
@@ -430,6 +446,7 @@ package acf_rx_model_pkg;
         pop[q]  = 0;
         tail[q] = -1;
       end
+      closing = 0;
       flips.delete();
       groups.delete();
       for (int l = 0; l < LANES; l++) lane_deferred[l] = 0;
@@ -453,7 +470,10 @@ package acf_rx_model_pkg;
       flip.fm_bit     = fm_bit;
       flip.syn_group  = find_group(0, syn_queue, syn_target, 1);
       flip.fm_group   = find_group(1, fm_queue, fm_target, 1);
+      flip.closing    = closing && backward;
       flip.accepted   = 0;
+      groups[flip.syn_group].backward = backward;
+      groups[flip.fm_group].backward = backward;
       groups[flip.syn_group].value ^= segment_t'(term);
       groups[flip.fm_group].value[fm_bit] = 1'b1;
       if (lane < groups[flip.syn_group].lane) groups[flip.syn_group].lane = lane;
@@ -483,8 +503,9 @@ package acf_rx_model_pkg;
       return groups.size() - 1;
     endfunction
 
-    // Order two groups of one queue: lowest member lane, then target
+    // Order two groups of one queue: backward first, then lowest member lane, then target
     function bit ranks_before(int a, int b);
+      if (groups[a].backward != groups[b].backward) return groups[a].backward;
       if (groups[a].lane != groups[b].lane) return groups[a].lane < groups[b].lane;
       if (groups[a].target != groups[b].target) return groups[a].target < groups[b].target;
       return a < b;
@@ -522,6 +543,11 @@ package acf_rx_model_pkg;
                   q
               ) && groups[h].target == tail[q])
             m = 1;
+          if (closing && !groups[g].backward) begin
+            if (n < new_max[q] && !groups[g].merge && n - m < free && n - m >= free - int'(FM_KEEP))
+              closing_kept++;
+            free -= FM_KEEP;
+          end
           groups[g].fits = n < new_max[q] && (groups[g].merge || n - m < free);
         end
       end
@@ -541,6 +567,7 @@ package acf_rx_model_pkg;
       foreach (flips[f]) begin
         flips[f].accepted = groups[flips[f].syn_group].whole;
         if (!flips[f].accepted) lane_deferred[flips[f].lane] = 1;
+        if (!flips[f].accepted && flips[f].closing) closing_deferred++;
       end
       for (int l = 0; l < LANES; l++) if (lane_deferred[l]) count++;
 
@@ -556,6 +583,60 @@ package acf_rx_model_pkg;
         groups[m].taken = 1;
         groups[m].taken_value[flips[f].fm_bit] = 1'b1;
       end
+      return count;
+    endfunction
+
+    // Judge the closing groups of one issue cycle against the guaranteed conditions
+    function int closing_check(int issue);
+      int count;
+      bit seen[ALL_QUEUES];
+      if (issue == 0)
+        for (int q = 0; q < ALL_QUEUES; q++) begin
+          closing_counts[q].delete();
+          closing_last[q] = -ISSUE_CYCLES;
+          closing_outside[q] = 0;
+        end
+      for (int q = 0; q < ALL_QUEUES; q++) begin
+        seen[q] = 0;
+        closing_counts[q].push_back(0);
+      end
+      foreach (groups[g]) begin
+        int q;
+        if (!groups[g].backward) continue;
+        q = groups[g].queue;
+        closing_counts[q][$]++;
+        seen[q] = 1;
+      end
+      foreach (groups[g])
+      if (groups[g].is_fm && !groups[g].backward && seen[groups[g].queue]) closing_shared++;
+
+      // Syndrome queues: two a cycle, n + 3 in n cycles; banks: one in three cycles
+      for (int q = 0; q < ALL_QUEUES; q++) begin
+        if (!seen[q]) continue;
+        if (q < SYN_QUEUES) begin
+          int sum;
+          int n;
+          if (closing_counts[q][$] == 2) closing_pairs++;
+          if (closing_counts[q][$] > 2) closing_outside[q] = 1;
+          sum = 0;
+          n = 0;
+          for (int i = closing_counts[q].size() - 1; i >= 0; i--) begin
+            sum += closing_counts[q][i];
+            n++;
+            if (sum > n + 3) closing_outside[q] = 1;
+          end
+        end else begin
+          if (closing_counts[q][$] > 1 || issue - closing_last[q] < 3) closing_outside[q] = 1;
+          closing_last[q] = issue;
+        end
+      end
+
+      count = 0;
+      foreach (flips[f])
+      if (flips[f].closing && !flips[f].accepted && !closing_outside[flips[f].syn_queue]
+          && !closing_outside[flips[f].fm_queue])
+        count++;
+      closing_inside += count;
       return count;
     endfunction
 
@@ -1493,6 +1574,7 @@ package acf_rx_model_pkg;
       slot  = pipe_slot[index];
       issue = pipe_issue[index];
       acceptance.clear();
+      acceptance.closing = slot == 0 && !growth && set - 1 >= 1 && set - 1 == oldest - 1;
 
       // Queue views at the start of the cycle
       for (int q = 0; q < ALL_QUEUES; q++) begin
@@ -1548,6 +1630,9 @@ package acf_rx_model_pkg;
 
       deferred_count = acceptance.judge();
       acceptance.updates(updates);
+      if (acceptance.closing)
+        expect_true(acceptance.closing_check(issue) == 0, $sformatf(
+                    "closing flip within the guaranteed conditions deferred in issue cycle %0d", issue));
 
       // A backward group is taken whole
       foreach (acceptance.groups[g])

@@ -47,7 +47,7 @@ module acf_accept
     end
   end
 
-  // Merge into the flip-map tail or compare with the room left
+  // Merge into the flip-map tail or compare with the room left, less what a forward word keeps
   always_comb begin
     for (int bank = 0; bank < FM_BANKS; bank++) begin
       fm_queue_state_t state;
@@ -57,10 +57,12 @@ module acf_accept
       tail   = state.occ > FM_Q_COUNT_W'(state.pop);
       merged = 1'b0;
       for (int rank = 0; rank < FM_NEW_MAX; rank++) begin
+        int unsigned keep;
+        keep = rank_accept_fm_q2[bank][rank].keep ? FM_KEEP : 0;
         fm_merge[bank][rank] = rank_accept_fm_q2[bank][rank].valid && tail
             && rank_accept_fm_q2[bank][rank].addr == state.tail_addr;
-        fm_fits[bank][rank] = fm_merge[bank][rank]
-            || state.occ < FM_Q_COUNT_W'(FM_Q_DEPTH - rank + int'(merged) + int'(state.pop));
+        fm_fits[bank][rank] = fm_merge[bank][rank] || state.occ
+            < FM_Q_COUNT_W'(FM_Q_DEPTH - rank + int'(merged) + int'(state.pop) - keep);
         merged = merged | fm_merge[bank][rank];
       end
     end

@@ -18,7 +18,7 @@ module acf_accept_group
     input  syn_t        [      LANES-1:0]                          cross_forward,
     output logic                                                   group_rank_valid_q1,
     output logic                                                   group_rank_parity_q1,
-    output logic                                                   group_rank_forward_first_q1,
+    output logic                                                   group_rank_closing_q1,
     output logic        [  FM_ADDR_W-1:0]                          group_rank_forward_addr_q1,
     output logic        [      LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1,
     output flip_group_t [       REQS-1:0]                          group_rank_flip_q1
@@ -35,7 +35,6 @@ module acf_accept_group
   logic [REQS-1:0] group_leader;
   syn_t [REQS-1:0] group_value;
   logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] order;
-  logic forward_first;
   logic [FM_ADDR_W-1:0] forward_addr;
 
   // Classify every flip and locate its queues
@@ -59,7 +58,8 @@ module acf_accept_group
 
         flip_class[index] = '0;
         flip_class[index].backward = pos < ROW_OFFSET;
-        flip_class[index].eligible = exists && (!flip_class[index].backward || slot_column_kind == FLIP_APPLY);
+        flip_class[index].eligible = exists && (!flip_class[index].backward
+            || slot_column_kind == FLIP_APPLY || slot_column_kind == FLIP_CLOSE);
         flip_class[index].primer = exists && flip_class[index].backward && slot_column_kind == FLIP_OWN;
         flip_class[index].own_term = flip_syndrome(pos);
 
@@ -150,9 +150,8 @@ module acf_accept_group
     end
   end
 
-  // Forward words share one address, and its order against backward words
-  assign forward_addr  = fm_addr(slot_decoded, lane_group_issue[ISSUE_IDX_W-1:1]);
-  assign forward_first = slot_decoded < slot_backward;
+  // Forward words share one address
+  assign forward_addr = fm_addr(slot_decoded, lane_group_issue[ISSUE_IDX_W-1:1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,7 +166,7 @@ module acf_accept_group
   always_ff @(posedge clk) begin
     if (lane_group_valid) begin
       group_rank_parity_q1        <= lane_group_issue[0];
-      group_rank_forward_first_q1 <= forward_first;
+      group_rank_closing_q1       <= slot_column_kind == FLIP_CLOSE;
       group_rank_forward_addr_q1  <= forward_addr;
       group_rank_order_q1         <= order;
       group_rank_flip_q1          <= flip;

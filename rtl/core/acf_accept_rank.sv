@@ -10,7 +10,7 @@ module acf_accept_rank
     input  logic                                                    sched_core_flush,
     input  logic                                                    group_rank_valid_q1,
     input  logic                                                    group_rank_parity_q1,
-    input  logic                                                    group_rank_forward_first_q1,
+    input  logic                                                    group_rank_closing_q1,
     input  logic        [  FM_ADDR_W-1:0]                           group_rank_forward_addr_q1,
     input  logic        [      LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1,
     input  flip_group_t [       REQS-1:0]                           group_rank_flip_q1,
@@ -33,13 +33,13 @@ module acf_accept_rank
   logic [REQS-1:0][RANK_W-1:0] fm_rank;
 
   logic [LANE_PAIRS-1:0][FM_COLS-1:0] word_valid;
-  logic [LANE_PAIRS-1:0][FM_COLS-1:0] word_odd_lead;
   logic [LANE_PAIRS-1:0][FM_COLS-1:0][RANK_W-1:0] word_rank;
 
   flip_rank_t [REQS-1:0] flip_rank;
   syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_group;
   syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_value;
   fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_group;
+  fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_group_kept;
   logic [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0][REQS-1:0] syn_pick;
   logic [FM_BANKS-1:0][FM_NEW_MAX-1:0][REQS-1:0] fm_pick;
   logic [FM_BANKS-1:0][FM_NEW_MAX-1:0] word_pick;
@@ -118,26 +118,21 @@ module acf_accept_rank
           odd_hit  = odd_hit | (flip[odd].eligible && !flip[odd].backward
               && flip[odd].fm_col == FM_COL_W'(col));
         end
-        word_valid[pair][col]    = even_hit | odd_hit;
-        word_odd_lead[pair][col] = !even_hit;
+        word_valid[pair][col] = even_hit | odd_hit;
       end
     end
   end
 
-  // Rank the forward words among the backward groups of their bank
+  // Rank the forward words behind every backward group of their bank
   for (genvar pair = 0; pair < LANE_PAIRS; pair++) begin : g_word_pair
     for (genvar col = 0; col < FM_COLS; col++) begin : g_word_col
       always_comb begin
         hit_t hits;
-        logic [LANE_IDX_W-1:0] lead_lane;
-        lead_lane = {LANE_PAIR_W'(pair), word_odd_lead[pair][col]};
         hits = '0;
         for (int other = 0; other < REQS; other++) begin
           hits[other] = flip[other].leader && flip[other].backward
               && flip[other].fm_row == {parity, LANE_PAIR_W'(pair)}
-              && flip[other].fm_col == FM_COL_W'(col)
-              && (flip_lane(other) < lead_lane
-                  || (flip_lane(other) == lead_lane && !group_rank_forward_first_q1));
+              && flip[other].fm_col == FM_COL_W'(col);
         end
         word_rank[pair][col] = rank_count(hits);
       end
@@ -148,20 +143,12 @@ module acf_accept_rank
   for (genvar index = 0; index < REQS; index++) begin : g_fm_rank
     always_comb begin
       hit_t hits;
-      logic [LANE_PAIR_W-1:0] pair;
-      logic [LANE_IDX_W-1:0] word_lane;
-      pair = flip[index].fm_row[LANE_PAIR_W-1:0];
-      word_lane = {pair, word_odd_lead[pair][flip[index].fm_col]};
       hits = '0;
       for (int other = 0; other < REQS; other++) begin
         hits[other] = other != index && flip[other].leader && flip[other].backward
             && ahead[index][other] && flip[other].fm_row == flip[index].fm_row
             && flip[other].fm_col == flip[index].fm_col;
       end
-      hits[REQS] = flip[index].fm_row[FM_ROW_W-1] == parity
-          && word_valid[pair][flip[index].fm_col]
-          && (word_lane < flip_lane(index)
-              || (word_lane == flip_lane(index) && group_rank_forward_first_q1));
       leader_fm_rank[index] = rank_count(hits);
     end
   end
@@ -261,6 +248,16 @@ module acf_accept_rank
     end
   end
 
+  // Mark the forward words that keep room for closing groups
+  always_comb begin
+    for (int bank = 0; bank < FM_BANKS; bank++) begin
+      for (int port = 0; port < FM_NEW_MAX; port++) begin
+        fm_group_kept[bank][port] = fm_group[bank][port];
+        fm_group_kept[bank][port].keep = fm_group[bank][port].forward && group_rank_closing_q1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank_accept_valid_q2 <= 1'b0;
@@ -276,7 +273,7 @@ module acf_accept_rank
       rank_accept_flip_q2  <= flip_rank;
       rank_accept_syn_q2   <= syn_group;
       rank_accept_value_q2 <= syn_value;
-      rank_accept_fm_q2    <= fm_group;
+      rank_accept_fm_q2    <= fm_group_kept;
     end
   end
 

@@ -40,6 +40,7 @@ package acf_core_pkg;
   localparam int unsigned FM_Q_IDX_W = 2;
   localparam int unsigned SYN_NEW_MAX = 2;
   localparam int unsigned FM_NEW_MAX = 2;
+  localparam int unsigned FM_KEEP = 1;
 
   // Flip map
   localparam int unsigned BLOCK_SLOTS = SET_MEMS;
@@ -71,11 +72,12 @@ package acf_core_pkg;
   localparam int unsigned OH_ROW_PAIRS = 4;
   localparam int unsigned CLIENT_LAST_BIAS = OH_BITS + CLIENT_W - 1;
 
-  // Flip handling by the state of its block
+  // Flip handling by the state of its block, FLIP_CLOSE in a closing slot
   typedef enum logic [1:0] {
     FLIP_DROP  = 2'd0,
     FLIP_OWN   = 2'd1,
-    FLIP_APPLY = 2'd2
+    FLIP_APPLY = 2'd2,
+    FLIP_CLOSE = 2'd3
   } flip_kind_e;
 
   // Syndrome queue entry, the bank gives the low bits of the codeword

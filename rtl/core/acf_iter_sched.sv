@@ -188,7 +188,7 @@ module acf_iter_sched
     slot_first.forward  = set_add(oldest_new, set_sel_t'(1));
     if (oldest_first_new) slot_first.column_kind = FLIP_OWN;
     else if (growth_new) slot_first.column_kind = FLIP_DROP;
-    else slot_first.column_kind = FLIP_APPLY;
+    else slot_first.column_kind = FLIP_CLOSE;
   end
 
   // Advance to the next slot

@@ -67,7 +67,7 @@ module acf_upd_path
   logic lane_group_valid;
   logic group_rank_valid_q1;
   logic group_rank_parity_q1;
-  logic group_rank_forward_first_q1;
+  logic group_rank_closing_q1;
   logic [FM_ADDR_W-1:0] group_rank_forward_addr_q1;
   logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1;
   flip_group_t [REQS-1:0] group_rank_flip_q1;
@@ -214,7 +214,7 @@ module acf_upd_path
       .cross_forward              (cross_group_forward),
       .group_rank_valid_q1        (group_rank_valid_q1),
       .group_rank_parity_q1       (group_rank_parity_q1),
-      .group_rank_forward_first_q1(group_rank_forward_first_q1),
+      .group_rank_closing_q1      (group_rank_closing_q1),
       .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
       .group_rank_order_q1        (group_rank_order_q1),
       .group_rank_flip_q1         (group_rank_flip_q1)
@@ -227,7 +227,7 @@ module acf_upd_path
       .sched_core_flush           (sched_core_flush),
       .group_rank_valid_q1        (group_rank_valid_q1),
       .group_rank_parity_q1       (group_rank_parity_q1),
-      .group_rank_forward_first_q1(group_rank_forward_first_q1),
+      .group_rank_closing_q1      (group_rank_closing_q1),
       .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
       .group_rank_order_q1        (group_rank_order_q1),
       .group_rank_flip_q1         (group_rank_flip_q1),

@@ -81,6 +81,7 @@ package acf_upd_path_pkg;
   typedef struct packed {
     logic                  valid;
     logic                  forward;
+    logic                  keep;
     logic [FLIP_IDX_W-1:0] lead;
     logic [FM_ADDR_W-1:0]  addr;
     logic                  odd_row;

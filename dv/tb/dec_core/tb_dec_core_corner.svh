@@ -157,7 +157,7 @@
   // Port limits and full queues, one case per set at W = 2
   function automatic void plan_accept(ref test_config_t config_value);
     config_value = make_config(2);
-    config_value.out_frames = 9;
+    config_value.out_frames = 13;
 
     // Set 1, issue cycle 2: three forward groups in queue 8, lane 2 also with a primer flip
     add_error(config_value, 1, 32, 72);
@@ -203,8 +203,36 @@
     planned_deferred.push_back(2);
     check_unfit = 1;
 
-    // Backward flips deferred in slot 0 are dropped in later slots, so their bits stay wrong
-    planned_residual = '{1: 4, 2: 4, 3: 0, 4: 0, 5: 0, 6: 0, 7: 2};
+    // Set 10, issue cycle 12: two closing groups take bank (0, 0) ahead of lane 1's forward word
+    add_stalled_row(config_value, 9, 0, 12, 4);
+    add_stalled_row(config_value, 9, 160, 12, 8);
+    add_error(config_value, 10, 193, 400);
+    planned_deferred.push_back(1);
+
+    // Set 12, issue cycles 26 to 29: the forward word in bank (2, 3) keeps room for row 389
+    add_stalled_row(config_value, 11, 4, 26, 0);
+    add_stalled_row(config_value, 11, 69, 26, 4);
+    add_stalled_row(config_value, 11, 164, 27, 0);
+    add_stalled_row(config_value, 11, 229, 28, 8);
+    add_error(config_value, 12, 452, 520);
+    add_stalled_row(config_value, 11, 324, 29, 0);
+    add_stalled_row(config_value, 11, 389, 29, 4);
+    planned_deferred.push_back(1);
+
+    // Closing flips beyond the guaranteed conditions are dropped in later slots, so their bits stay wrong
+    planned_residual = '{
+        1: 4,
+        2: 4,
+        3: 0,
+        4: 0,
+        5: 0,
+        6: 0,
+        7: 2,
+        9: 0,
+        10: 0,
+        11: 0,
+        12: 0
+    };
   endfunction
 
   // Sixteen-bit row bursts in adjacent and in separate blocks

@@ -12,6 +12,9 @@ module tb_rx_model;
   localparam int SPARE_FRAMES = 3;
   localparam int W6_LATENCY = 320 * 6 + 46;
   localparam int NO_FLUSH = -1;
+  localparam int CLUSTER_ROWS = 2;
+  localparam int TRAIN_START = 16;
+  localparam int TRAIN_CYCLES = 24;
 
   // One row of the W sequence table
   typedef struct {
@@ -33,6 +36,8 @@ module tb_rx_model;
     int    burst_blocks;
     int    column_length;
     int    error_period;
+    int    clusters;
+    int    trains;
     int    out_frames;
     int    chan;
     int    bypass_first;
@@ -50,6 +55,9 @@ module tb_rx_model;
     int          bad_frames;
     int          flagged;
     longint      deferred;
+    longint      lost;
+    longint      pairs;
+    longint      shared;
     int          highest;
     int          settled;
     int          catchup;
@@ -84,6 +92,8 @@ module tb_rx_model;
     config_value.burst_length = 0;
     config_value.burst_blocks = 0;
     config_value.column_length = 0;
+    config_value.clusters = 0;
+    config_value.trains = 0;
     config_value.error_period = 0;
     config_value.out_frames = 3;
     config_value.chan = w % 3;
@@ -193,6 +203,62 @@ module tb_rx_model;
     for (int b = 0; b < config_value.burst_blocks && config_value.column_length > 0; b++) begin
       channel.add_column_burst(PRIMER_FRAME + 1 + 2 * b, LANES * random.below(ISSUE_CYCLES),
                                random.below(ROW_W), config_value.column_length);
+    end
+
+    // Add clusters of stalled rows, two rows of one backward queue with four errors each in one issue cycle
+    for (int f = PRIMER_FRAME + 1; f < total_frames; f++) begin
+      for (int n = 0; n < config_value.clusters; n++) begin
+        int issue;
+        int queue;
+        int first_row;
+        int lanes[$];
+        issue = random.below(ISSUE_CYCLES);
+        queue = random.below(64);
+        first_row = random.below(8);
+        for (int l = 0; l < LANES; l++) lanes.push_back(l);
+        lanes.shuffle();
+        for (int i = 0; i < CLUSTER_ROWS; i++)
+          for (int e = 0; e < 4; e++)
+            channel.add_row_burst(f, queue + 64 * (first_row + i), LANES * issue + lanes[4*i+e], 1);
+      end
+    end
+
+    // Add trains into one flip-map bank: forward words every other issue cycle, stalled rows every third
+    for (int f = PRIMER_FRAME + 1; f + 1 < total_frames; f++) begin
+      for (int n = 0; n < config_value.trains; n++) begin
+        int bank_row;
+        int bank_col;
+        int pair;
+        int first;
+        bit used[ROW_W];
+        bank_row = random.below(16);
+        bank_col = random.below(5);
+        pair = bank_row % 8;
+        first = 2 * random.below(TRAIN_START / 2) + bank_row / 8;
+        foreach (used[p]) used[p] = 0;
+        for (int c = first; c < first + TRAIN_CYCLES && c < ISSUE_CYCLES; c += 2) begin
+          int k;
+          int segment;
+          k = 8 * c + pair;
+          segment = ((bank_col - k) % 5 + 5) % 5;
+          if (segment <= 1) channel.add_row_burst(f + 1, 2 * k, 256 * segment + random.below(256), 1);
+          else channel.add_row_burst(f + 1, 2 * k + 1, 256 * segment - ROW_W + random.below(256), 1);
+        end
+        for (int c = first + 1; c < first + TRAIN_CYCLES && c < ISSUE_CYCLES; c += 3) begin
+          int rows[$];
+          int lanes[$];
+          for (int p = 0; p < ROW_W; p++)
+            if (!used[p] && (p / 2) % 16 == bank_row
+                && ((ROW_W * (p % 2) + LANES * c) / 256 + p / 2) % 5 == bank_col)
+              rows.push_back(p);
+          if (rows.size() == 0) continue;
+          rows.shuffle();
+          used[rows[0]] = 1;
+          for (int l = 0; l < LANES; l++) if (l / 2 != pair) lanes.push_back(l);
+          lanes.shuffle();
+          for (int e = 0; e < 4; e++) channel.add_row_burst(f, rows[0], LANES * c + lanes[e], 1);
+        end
+      end
     end
     channel.period = config_value.error_period;
 
@@ -394,6 +460,13 @@ module tb_rx_model;
         config_value.label, model.core.acceptance.unfit_port[0],
         model.core.acceptance.unfit_depth[0], model.core.acceptance.unfit_port[1],
         model.core.acceptance.unfit_depth[1]);
+    result.lost  = model.core.acceptance.closing_deferred;
+    result.pairs = model.core.acceptance.closing_pairs;
+    result.shared = model.core.acceptance.closing_shared;
+    $display(
+        "tb_rx_model: %s: %0d closing flips deferred, %0d of them within the guaranteed conditions, %0d issue cycles with two closing groups in one syndrome queue, %0d forward words beside closing groups, %0d kept out",
+        config_value.label, result.lost, model.core.acceptance.closing_inside, result.pairs,
+        result.shared, model.core.acceptance.closing_kept);
   endtask
 
   // Random errors at one ratio for every W
@@ -410,6 +483,25 @@ module tb_rx_model;
       if (must_correct && w > W_MIN)
         check(result.residual == 0, $sformatf(
               "W %0d at %.0e: %0d residual bits", w, ratio, result.residual));
+    end
+  endtask
+
+  // Random errors with clusters of stalled rows in every block
+  task automatic test_squeeze(real ratio);
+    for (int w = W_MIN; w <= W_MAX; w++) begin
+      run_config_t config_value;
+      run_result_t result;
+      config_value = default_config($sformatf("squeeze %.0e W %0d", ratio, w), w);
+      config_value.ratio = ratio;
+      config_value.clusters = 8;
+      config_value.trains = 4;
+      run_stream(config_value, result);
+      if (w == W_MIN) begin
+        check(result.pairs > 0, $sformatf(
+              "W %0d: the clusters never put two closing groups into one syndrome queue", w));
+        check(result.shared > 0, $sformatf(
+              "W %0d: the trains never put a forward word beside a closing group", w));
+      end
     end
   endtask
 
@@ -869,6 +961,8 @@ module tb_rx_model;
       "ratio_1e-3": test_ratio(1.0e-3, 1);
       "ratio_2e-3": test_ratio(2.0e-3, 0);
       "ratio_4e-3": test_ratio(4.0e-3, 0);
+      "squeeze_1e-3": test_squeeze(1.0e-3);
+      "squeeze_4e-3": test_squeeze(4.0e-3);
       "burst_16": test_burst(16);
       "burst_96": test_burst(96);
       "burst_640": test_burst(640);
