@@ -131,7 +131,7 @@ the specification was changed for each before its RTL landed.
      - A flip of slot 0 into B_(a_m - 1) that is deferred is dropped in every later slot of the epoch, because its block has closed, so it is lost.
      - Residual error
      - Backward groups rank before forward groups in every flip-map queue, and in a closing slot a forward flip-map group leaves ``FM_KEEP`` entries free. A closing flip is then accepted whenever its backward syndrome queue and its flip-map bank meet the conditions of the architecture document, section Closing flips. Patterns beyond them, such as three closing flips into one flip-map bank in one issue cycle, still lose flips, and no rule within the present queues and schedule avoids that.
-     - ``rx_model_squeeze_4e-3`` adds clusters of stalled rows to random errors at 4e-3 and checks that no closing flip within the conditions is deferred. ``dec_core_accept_w2`` makes slot-0 deferrals from a syndrome-queue port limit, a full syndrome queue and a full flip-map queue, and its residual bits follow the model, at the RTL and in the model alike
+     - ``rx_model_squeeze_1e-3`` and ``rx_model_squeeze_4e-3`` add clusters of stalled rows and trains of forward words and stalled rows into one flip-map bank to random errors, and the model checks in every run that no closing flip within the conditions is deferred. ``dec_core_accept_w2`` makes slot-0 deferrals from a syndrome-queue port limit, a full syndrome queue and a flip-map queue filled by closing groups, which leave 4, 4 and 2 bits wrong as before, and adds two closing cases for the new rule: two closing groups ahead of a forward word of a lower lane in one bank, and a forward word kept out of a bank that a closing group needs a cycle later. That the old rule would lose these two was worked out by hand and not run. On a scratch copy of the model with the old rule, ``rx_model_squeeze_1e-3`` fails with 31 deferred closing flips within the conditions
    * - AR-7
      - The deferred-lane output could be read as held between acceptance cycles, which would count one deferral many times.
      - Wrong counter

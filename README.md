@@ -159,12 +159,43 @@ deferred lane at every W (`rx_model_burst_*`, `rx_model_column_16`,
 Nearly every new deferral comes from the limit of two groups per syndrome
 queue and cycle.
 
+Closing flips, the slot-0 flips into the block that closes after slot 0, rank
+first in the flip-map queues, and in slot 0 a forward word leaves one entry of
+its queue free for them (architecture document, section Closing flips). The
+model's residual bits, deferred lanes and deferred closing flips for three
+frames per case, with the rule before and after (`make test`,
+`rx_model_ratio_*`, `rx_model_squeeze_*`). The model checks in every run that
+no closing flip within the conditions of that section is deferred.
+
+| Test | Rule | W = 2 | W = 3 | W = 4 | W = 5 | W = 6 |
+|---|---|---|---|---|---|---|
+| `rx_model_ratio_1e-3` | before and after | 4 / 6 / 0 | 0 / 6 / 0 | 0 / 6 / 0 | 0 / 7 / 0 | 0 / 7 / 0 |
+| `rx_model_ratio_2e-3` | before | 190 / 19 / 2 | 48 / 19 / 0 | 6 / 26 / 0 | 2 / 29 / 0 | 0 / 33 / 0 |
+| `rx_model_ratio_2e-3` | after | 188 / 24 / 0 | 48 / 20 / 0 | 6 / 27 / 0 | 2 / 30 / 0 | 0 / 34 / 0 |
+| `rx_model_ratio_4e-3` | before | 3,690 / 9 / 3 | 3,416 / 9 / 0 | 3,229 / 11 / 0 | 3,188 / 12 / 0 | 3,037 / 13 / 0 |
+| `rx_model_ratio_4e-3` | after | 3,688 / 10 / 1 | 3,416 / 8 / 0 | 3,229 / 10 / 0 | 3,188 / 11 / 0 | 3,034 / 12 / 0 |
+| `rx_model_squeeze_1e-3` | before | 224 / 146 / 103 | 4 / 133 / 0 | 0 / 120 / 0 | 2 / 153 / 0 | 0 / 203 / 0 |
+| `rx_model_squeeze_1e-3` | after | 154 / 97 / 8 | 4 / 120 / 0 | 0 / 110 / 0 | 0 / 129 / 0 | 0 / 170 / 0 |
+| `rx_model_squeeze_4e-3` | before | 4,728 / 3 / 1 | 4,635 / 2 / 0 | 4,615 / 5 / 0 | 4,570 / 6 / 0 | 4,489 / 7 / 0 |
+| `rx_model_squeeze_4e-3` | after | 4,727 / 3 / 0 | 4,635 / 2 / 0 | 4,615 / 4 / 0 | 4,570 / 5 / 0 | 4,489 / 7 / 0 |
+
+The figures before the rule come from a scratch copy of the model with the old
+ranking and without the kept entry, run with the same stimulus. On that copy
+`rx_model_squeeze_1e-3` fails, because 31 of its 103 deferred closing flips are
+within the conditions. With the rule every deferred closing flip in these runs
+is outside them, and the one left in `rx_model_ratio_4e-3` is a third closing
+group in one backward syndrome queue. At W = 3 to 6 the clusters and trains are
+corrected before slot 0 of the closing epoch, so no closing flip is at risk
+there. At 4e-3 the rows of the forward trains mostly fail to decode, so the
+1e-3 run is the one that loads the flip-map queues. At 1e-4 nothing is
+deferred with either rule.
+
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | `cn_lock_offsets_0-47` in `make test`, and the four `cn_lock_offsets_*` ranges of `make regress`, fail and are flagged known | After an RX_SRST release the aligner can count a marker whose bits reached it in the last cycles of the reset, and then locks one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, 5 cycles after the marker sent in 27,256, where the model waits for the marker of cycle 27,576). The interface specification does not say whether a marker already in the aligner's search pipeline at the release counts, so neither the RTL nor the model has been changed. `rx_lock_offsets` checks seven offsets in the same way and could meet the case with another seed |
-| Lanes of slot 0 deferred into B_(a_m - 1) lose their flips (AR-6) | The block closes after slot 0, so later slots drop the retry. `dec_core_accept_w2` shows it with directed full queues and port limits (4, 4 and 2 bits stay wrong, in the RTL and the model alike). No random run has shown it at the tested ratios |
+| Closing flips beyond the conditions of the architecture document, section Closing flips, are still lost (AR-6) | Three closing groups in one backward syndrome queue or one flip-map bank in one issue cycle, or closing groups that fill a queue, defer flips into a block that has closed by the retry. No rule within the present queues and schedule avoids that. `dec_core_accept_w2` keeps its three such cases (4, 4 and 2 bits stay wrong, in the RTL and the model alike), and `rx_model_ratio_4e-3` defers one closing flip at W = 2 |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
 | `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, runs from the reset synchronizer through one inverter that drives 27,167 loads to `pready`, because nets between units are not buffered before placement, and `pready` follows the synchronized reset through logic. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
