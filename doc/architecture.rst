@@ -668,7 +668,8 @@ Closing flips
 
 The backward flips of a closing slot are its closing flips. They correct
 B_(a_m - 1), which closes at the end of the slot, and their crossing codewords
-lie in the set that retires in E_m + 52, so a closing flip that is deferred is
+lie in set a_m - 1, which retires in epoch m after slot 0's commits, so a
+closing flip that is deferred is
 dropped in every later slot and its bit stays wrong. The rule protects them in
 two ways. Their flip-map groups rank before forward groups, so a forward word
 never takes a port that a closing group needs. In a closing slot a forward
@@ -680,7 +681,9 @@ E_m - 8 at the latest and a bank writes its four queued entries and one in
 flight within 12 cycles.
 
 A closing flip is accepted when both of these hold for the closing groups of
-its slot, counted over the issue cycles up to and including its own:
+its slot, counted over the issue cycles up to and including its own. A group
+counts for its queue and its bank when it aims at them, whether or not it is
+accepted, in the same way as the rank counts it.
 
 - its backward syndrome queue receives at most two closing groups in one issue
   cycle and at most n + 3 in any n consecutive issue cycles, and
@@ -701,7 +704,7 @@ W = 5 and 6 set a_m is decoded by slot 0 alone in epoch m and never again, so a
 closing flip must be taken in its own acceptance cycle, and a flip-map bank
 takes at most ``FM_NEW_MAX`` groups in a cycle. When codeword 16c of set a_m
 has its three errors in rows 0, 160 and 320 of column 16c of B_(a_m - 1), the
-three flips fall into three words of flip-map bank (0, 0), so one of them is
+three flips fall into three words of flip-map bank (0, 16c div 256), so one of them is
 deferred whatever the ranking. In the same way, ten closing flips in rows q,
 q + 64, ..., q + 576 of one issue cycle need ten entries of backward syndrome
 queue q at once. Taking such patterns whole would need storage for held groups
@@ -989,7 +992,7 @@ SymbiYosys proves the same properties for every input sequence
 (``make formal``), together with the drain of a queue fed only in the
 acceptance cycles of its slot. Each flip-map bank has a checker
 (``acf_fm_bank_chk``) that holds a reference queue of addresses and the XOR of
-every mask accepted for each word. It asserts the port order, the occupancy,
+every mask accepted for each word, which it clears with the word's tag. It asserts the port order, the occupancy,
 the tail and that every output read returns that XOR, and SymbiYosys proves
 the same for any one word of a bank. At the top level a further checker (``acf_rx_timing_chk``)
 rebuilds the schedule from the generator writes, ``ctl_core_w`` and RX_SRST

@@ -142,3 +142,49 @@ the specification was changed for each before its RTL landed.
      - Text error
      - The budget and the text were corrected.
      - None needed
+
+Review of the held write-backs, the closing flips and the reset release
+=======================================================================
+
+Three later changes were reviewed together by a reviewer who saw only the
+requirements and the changed specification: own write-backs held for one
+cycle after the acceptance cycle, the acceptance rule for closing flips, and
+the reset release through one register stage per unit with the aligner
+ignoring line words received in reset. The reviewer found no fault in the
+held write-backs. The cases marked RR are the findings, and the specification
+was changed for each before the RTL landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RR-1
+     - After ``rst_n`` the text did not say whether the receive input register is reset. If it is, the first word the aligner searches is the one received in the cycle the block leaves reset, and a marker starting in the word before is found one frame later than the text states.
+     - Ambiguity
+     - The receive input register is a data register without reset that loads in every cycle, so the first word searched is the one on ``rx_line_data`` in the cycle before the block leaves reset.
+     - ``rs_*`` and ``ln_rst_n*`` lock after ``rst_n`` against the aligner model at random offsets. A directed test with the marker in the word before the release and in the word of the release is not written yet
+   * - RR-2
+     - The conditions of Closing flips said a queue or bank "receives" closing groups. Counting only accepted groups, a third closing group deferred by the port limit of its syndrome queue met both conditions while the first was deferred by its bank.
+     - Ambiguity
+     - A group counts for its queue and its bank when it aims at them, accepted or not, as the rank counts it.
+     - The model's closing-flip check counts every closing group aimed at a queue or bank, in ``rx_model_squeeze_1e-3`` and ``rx_model_squeeze_4e-3``
+   * - RR-3
+     - The example of an unavoidable deferral named flip-map bank (0, 0) for every issue cycle, which holds only for c below 16.
+     - Text error
+     - The bank is (0, 16c div 256).
+     - None needed
+   * - RR-4
+     - The text placed the retirement of the closing flips' crossing set in E_m + 52. After a decrease of W that set is scanned last, up to E_m + 56.
+     - Text error
+     - The crossing set is a_m - 1, which retires in epoch m after slot 0's commits.
+     - None needed
+   * - RR-5
+     - The text of the flip-map bank checker kept the XOR of every mask accepted for a word without saying when it is cleared. A word reused seven blocks later would then be expected to hold the old mask.
+     - Ambiguity in the checker text
+     - The checker clears a word's XOR with its tag, on a block-slot clear and on a flush. The checker already did so, and the text now says it.
+     - ``window_mem_*`` and ``dec_core_*`` run longer than seven blocks with the checker bound

@@ -419,8 +419,8 @@ No port accepts a transfer while the logic behind it is in reset, so line bits
 that reach the aligner while the receive path is held in reset by ``rst_n`` or
 RX_SRST never count toward a marker. The search starts with the first word
 after the release. Because ``rx_line_data`` is registered once on its way to
-the aligner, that word is the one on ``rx_line_data`` in the last cycle of the
-reset, which is the cycle in which the CTRL write that clears RX_SRST
+the aligner, by a data register that has no reset and loads in every cycle,
+that word is the one on ``rx_line_data`` in the last cycle of the reset, which is the cycle in which the CTRL write that clears RX_SRST
 completes, or the cycle before the block leaves reset after ``rst_n``. A
 marker in earlier words is ignored even if its last bits arrive after the
 release.
