@@ -30,11 +30,27 @@ syn_boxes = $(foreach box,$(SYN_BOXES_$(1)),$(SYN_DIR)/$(box)/$(box)_syn.v)
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
+# Units that make pnr takes through the OpenROAD flow, smallest first
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_UNITS := acf_iter_sched acf_syn_queue acf_out_seq acf_block_table acf_ctl \
+  acf_fm_bank acf_dec_lane acf_retire_scan acf_lane_read_mux
+PNR_PARAMS_acf_dec_lane := TAG_W 6
+# Start the flow serially and without this make's flags, because its
+# floorplan rules fail under -j
+PNR_FLOW := MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk
+
+# Run the unit given on the command line, or else the whole list
+ifeq ($(origin UNIT),file)
+PNR_RUN := $(PNR_UNITS)
+else
+PNR_RUN := $(UNIT)
+endif
+
 # Keep the unit netlists, and drop any output whose step failed
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage regress elab formal vectors mutants unit-synth synth clean
+.PHONY: all lint test coverage regress elab formal vectors mutants unit-synth synth pnr pnr-report clean
 
 all: lint elab test
 
@@ -109,6 +125,23 @@ $(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl
 	$(SYN_ENV) UNIT=$* UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(call syn_boxes,$*)" \
 	  sta -no_splash -exit syn/unit_sta.tcl > $@
 	@grep "^unit_sta:" $@
+
+# Place and route units with the OpenROAD flow, each in its own folder
+pnr: $(addprefix pnr-,$(PNR_RUN))
+	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
+
+pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr: $* in $(PNR_DIR)/$*"
+	@echo "$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
+	TMPDIR=/tmp $(PNR_FLOW) UNIT=$* UNIT_PARAMS="$(PNR_PARAMS_$*)" \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* finish > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@echo "pnr: $* done"
+
+# Read the layout reports of every unit that make pnr ran
+pnr-report:
+	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
 
 clean:
 	rm -rf $(BUILD_DIR)
