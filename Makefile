@@ -33,8 +33,17 @@ RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 # Units that make pnr takes through the OpenROAD flow, smallest first
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UNITS := acf_iter_sched acf_syn_queue acf_out_seq acf_block_table acf_ctl \
-  acf_fm_bank acf_dec_lane acf_retire_scan acf_lane_read_mux
+  acf_accept_fm_port acf_accept_fm_mux acf_accept_syn_mux acf_accept_word_mask \
+  acf_lane_read_mux acf_retire_scan acf_fm_bank acf_dec_lane \
+  acf_gen_buffer acf_tx_framer acf_delay_line
 PNR_PARAMS_acf_dec_lane := TAG_W 6
+
+# Spread the units whose pins need more die edge than their cells give
+PNR_UTIL_acf_accept_syn_mux := 8
+PNR_UTIL_acf_accept_fm_mux := 20
+PNR_UTIL_acf_accept_fm_port := 20
+PNR_UTIL_acf_lane_read_mux := 7
+
 # Start the flow serially and without this make's flags, because its
 # floorplan rules fail under -j
 PNR_FLOW := MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk
@@ -135,6 +144,7 @@ pnr-%:
 	@echo "pnr: $* in $(PNR_DIR)/$*"
 	@echo "$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
 	TMPDIR=/tmp $(PNR_FLOW) UNIT=$* UNIT_PARAMS="$(PNR_PARAMS_$*)" \
+	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* finish > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@echo "pnr: $* done"

@@ -18,6 +18,10 @@ export SYNTH_SLANG_ARGS = --unroll-limit=2000000
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Map the lane's GF tables (up to 47,104 bits) to logic as make synth does,
+# since the flow stops at 4,096 bits of inferred memory by default
+export SYNTH_MEMORY_MAX_BITS = 65536
+
 # Add the RAM macro of the flip-map banks and the delay line
 export ADDITIONAL_LIBS = $(ACF_PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export ADDITIONAL_LEFS = $(ACF_PLATFORM_DIR)/lef/fakeram7_256x256.lef
