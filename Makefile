@@ -39,10 +39,11 @@ PNR_UNITS := acf_iter_sched acf_syn_queue acf_out_seq acf_block_table acf_ctl \
 PNR_PARAMS_acf_dec_lane := TAG_W 6
 
 # Spread the units whose pins need more die edge than their cells give
-PNR_UTIL_acf_accept_syn_mux := 8
+PNR_UTIL_acf_accept_syn_mux := 6
 PNR_UTIL_acf_accept_fm_mux := 20
 PNR_UTIL_acf_accept_fm_port := 20
 PNR_UTIL_acf_lane_read_mux := 7
+PNR_UTIL_acf_retire_scan := 9
 
 # Start the flow serially and without this make's flags, because its
 # floorplan rules fail under -j
