@@ -194,8 +194,8 @@ cells. Slack is in ps.
 
 Units whose pins need more die edge than their cells give are placed at a
 lower core utilization, which the Makefile sets per unit (6% to 20% against
-40% for the others). Every unit in the table is run whole, with the parameters of
-its instances in the design.
+40% for the others). Every unit in the table is run whole, with the parameters
+of its instances in the design.
 
 The units that are in the list but not in the table did not get through.
 The runs shared the 8 cores with other jobs at a load of 30 to 60, so each
