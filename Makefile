@@ -30,12 +30,14 @@ syn_boxes = $(foreach box,$(SYN_BOXES_$(1)),$(SYN_DIR)/$(box)/$(box)_syn.v)
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
-# Units that make pnr takes through the OpenROAD flow, smallest first
+# Units that make pnr takes through the OpenROAD flow, smallest first, then
+# submodules of the units over 40,000 cells
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UNITS := acf_iter_sched acf_syn_queue acf_out_seq acf_block_table acf_ctl \
   acf_accept_fm_port acf_accept_fm_mux acf_accept_syn_mux acf_accept_word_mask \
   acf_lane_read_mux acf_retire_scan acf_fm_bank acf_dec_lane \
-  acf_gen_buffer acf_tx_framer acf_delay_line
+  acf_gen_buffer acf_tx_framer acf_delay_line \
+  acf_chan_track acf_align_fsm acf_gcc_rx_fifo
 PNR_PARAMS_acf_dec_lane := TAG_W 6
 
 # Spread the units whose pins need more die edge than their cells give

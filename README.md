@@ -187,15 +187,19 @@ cells. Slack is in ps.
 | acf_syn_queue | full | 1,249 | 156 | 0 | 1,533 | 3 | 1,677 | 10 | 1,178 / 0 | 0 |
 | acf_out_seq | full | 1,194 | 127 | 0 | 1,202 | 11 | 1,538 | 13 | 1,115 / 0 | 0 |
 | acf_block_table | full | 1,213 | 134 | 0 | 1,294 | 8 | 1,571 | 11 | 1,103 / 0 | 0 |
-| acf_accept_word_mask | full | 1,763 | 187 | 0 | 1,428 | 129 | 1,627 | 68 | 1,659 / 0 | 0 |
+| acf_ctl | full | 7,894 | 917 | 0 | 898 | 15 | 1,379 | 9 | 7,583 / 0 | 0 |
 | acf_accept_fm_port | full | 969 | 77 | 0 | 1,346 | 20 | 1,575 | 20 | 1,136 / 0 | 0 |
 | acf_accept_fm_mux | full | 1,069 | 92 | 0 | 1,424 | 84 | 1,630 | 52 | 1,490 / 0 | 0 |
 | acf_accept_syn_mux | full | 3,786 | 315 | 0 | 1,217 | 132 | 1,515 | 75 | 5,074 / 0 | 0 |
+| acf_accept_word_mask | full | 1,763 | 187 | 0 | 1,428 | 129 | 1,627 | 68 | 1,659 / 0 | 0 |
+| acf_chan_track | full | 292 | 31 | 0 | 2,092 | 4 | 2,258 | 12 | 257 / 0 | 0 |
+| acf_align_fsm | full | 1,219 | 130 | 0 | 1,612 | 13 | 2,037 | 15 | 1,249 / 0 | 0 |
 
 Units whose pins need more die edge than their cells give are placed at a
 lower core utilization, which the Makefile sets per unit (6% to 20% against
 40% for the others). Every unit in the table is run whole, with the parameters
-of its instances in the design.
+of its instances in the design. acf_chan_track and acf_align_fsm are
+submodules of the receive deframer and the frame aligner.
 
 The units that are in the list but not in the table did not get through.
 The runs shared the 8 cores with other jobs at a load of 30 to 60, so each
@@ -203,7 +207,6 @@ stage took several times its usual time.
 
 | Unit | Furthest stage | Reason |
 |---|---|---|
-| acf_ctl | detailed routing, third iteration | not finished in the time available |
 | acf_dec_lane, TAG_W 6 | detailed routing | not finished in the time available |
 | acf_retire_scan | global routing | not finished in the time available |
 | acf_lane_read_mux | clock tree synthesis | the resizer stops at its buffer limit (RSZ-0060) after 2,473 hold buffers, with -210 ps of hold slack left at the reset pins of the flops. The die is spread to 7% for 4,372 pins, so the clock tree arrives well after `rst_n` with its 20 ps minimum input delay |
@@ -212,7 +215,8 @@ stage took several times its usual time.
 
 The units above 40,000 cells in `make synth` have not been taken through the
 flow. They have to be split into their submodules or reduced through a size
-parameter, and none of that has been run yet.
+parameter. Of the submodules, acf_chan_track and acf_align_fsm are routed and
+acf_gcc_rx_fifo did not finish in the time available.
 
 | Unit | Cells in `make synth` | Way to a layout |
 |---|---|---|
@@ -238,7 +242,7 @@ parameter, and none of that has been run yet.
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's read-side selection adds about 797,000 cells outside this aim |
 | `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, runs from the reset synchronizer through one inverter that drives 27,167 loads to `pready`, because nets between units are not buffered before placement, and `pready` follows the synchronized reset through logic. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
-| `make pnr` has routed only the small units | Eight units are routed with no DRC violation and non-negative slack at both corners. acf_ctl, acf_dec_lane and acf_retire_scan have not reached the end of routing yet, acf_lane_read_mux stops in clock tree synthesis on hold at its reset pins, acf_fm_bank stops in macro placement, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason |
+| `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners. acf_dec_lane and acf_retire_scan have not reached the end of routing yet, acf_lane_read_mux stops in clock tree synthesis on hold at its reset pins, acf_fm_bank stops in macro placement, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason |
 | The cases of the decoding-core test plan are not cover points | The architecture document's test plan names its cases, and tests exist for each, but no cover property reports them. `make coverage` reports the bins of the scenario covergroups without failing on them, and the cross of W with burst length has 13 of 20 bins hit |
 | Only the syndrome queue and the client channel FIFO are proved | The flip-map queues with their tail merge and the receive GCC FIFO are checked in simulation only. The GCC FIFO's depth comes from the package, so a proof at a small size needs a depth parameter first |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
