@@ -37,4 +37,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 export NUM_CORES ?= 2
+
+# Report slack per corner and the routed nets after the final report
 export POST_FINAL_REPORT_TCL = $(ACF_ROOT)/syn/pnr/corner_slack.tcl
