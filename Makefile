@@ -30,11 +30,39 @@ syn_boxes = $(foreach box,$(SYN_BOXES_$(1)),$(SYN_DIR)/$(box)/$(box)_syn.v)
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
+# Units that make pnr takes through the OpenROAD flow, smallest first, then
+# submodules of the units over 40,000 cells
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_UNITS := acf_iter_sched acf_syn_queue acf_out_seq acf_block_table acf_ctl \
+  acf_accept_fm_port acf_accept_fm_mux acf_accept_syn_mux acf_accept_word_mask \
+  acf_lane_read_mux acf_retire_scan acf_fm_bank acf_dec_lane \
+  acf_gen_buffer acf_tx_framer acf_delay_line \
+  acf_chan_track acf_align_fsm acf_gcc_rx_fifo
+PNR_PARAMS_acf_dec_lane := TAG_W 6
+
+# Spread the units whose pins need more die edge than their cells give
+PNR_UTIL_acf_accept_syn_mux := 6
+PNR_UTIL_acf_accept_fm_mux := 20
+PNR_UTIL_acf_accept_fm_port := 20
+PNR_UTIL_acf_lane_read_mux := 7
+PNR_UTIL_acf_retire_scan := 9
+
+# Start the flow serially and without this make's flags, because its
+# floorplan rules fail under -j
+PNR_FLOW := MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk
+
+# Run the unit given on the command line, or else the whole list
+ifeq ($(origin UNIT),file)
+PNR_RUN := $(PNR_UNITS)
+else
+PNR_RUN := $(UNIT)
+endif
+
 # Keep the unit netlists, and drop any output whose step failed
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage durations regress elab formal formal-faults vectors mutants mutant-equiv unit-synth synth gls clean
+.PHONY: all lint test coverage durations regress elab formal formal-faults vectors mutants mutant-equiv unit-synth synth gls pnr pnr-report clean
 
 all: lint elab test
 
@@ -130,6 +158,24 @@ GLS_UNITS ?= acf_ctl acf_iter_sched acf_out_seq acf_block_table acf_retire_scan 
 gls: $(foreach unit,$(GLS_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
 	BUILD_DIR=$(BUILD_DIR)/gls SYN_DIR=$(SYN_DIR) GLS_UNITS="$(GLS_UNITS)" JOBS=$(JOBS) \
 	  dv/scripts/run_gls.sh
+
+# Place and route units with the OpenROAD flow, each in its own folder
+pnr: $(addprefix pnr-,$(PNR_RUN))
+	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
+
+pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr: $* in $(PNR_DIR)/$*"
+	@echo "$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
+	TMPDIR=/tmp $(PNR_FLOW) UNIT=$* UNIT_PARAMS="$(PNR_PARAMS_$*)" \
+	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* finish > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@echo "pnr: $* done"
+
+# Read the layout reports of every unit that make pnr ran
+pnr-report:
+	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
 
 clean:
 	rm -rf $(BUILD_DIR)
