@@ -6,13 +6,19 @@ module acf_reset_stage (
     output logic rst_n_out
 );
 
+  logic release_q;
+
   // Assert with the input, release one edge after it
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      rst_n_out <= 1'b0;
+      release_q <= 1'b0;
     end else begin
-      rst_n_out <= 1'b1;
+      release_q <= 1'b1;
     end
   end
+
+  // Follow a low input at once, also when it was low from power-up and never
+  // fell, so that the output never shows a released reset while its input is low
+  assign rst_n_out = release_q & rst_n_in;
 
 endmodule

@@ -20,6 +20,7 @@ module acf_reset_sync (
     end
   end
 
-  assign rst_n_out = sync_stages[1];
+  // Follow a low input at once, also when it was low from power-up and never fell
+  assign rst_n_out = sync_stages[1] & rst_n_in;
 
 endmodule
