@@ -126,7 +126,11 @@ control unit, the decoding core and the window memory take the synchronized
 reset and place one stage for each of their subunits inside, which gives the
 scheduler, the update path, the output sequencer, the block table, the delay
 line, the flip map and the output merge a stage each. A stage clears at once
-when the synchronizer clears, so the assertion stays asynchronous.
+when the synchronizer clears, so the assertion stays asynchronous. The output
+of the synchronizer and of every stage is the AND of its flop and its reset
+input, so it is low whenever its input is low, also when the input was low from
+power-up and never fell. The AND only passes an assertion, because the flop is
+still clear when the input rises.
 
 ``pready`` is driven by a flop of its own that is cleared and released like
 the control unit's stage. No port or data path reads a reset net.
