@@ -62,7 +62,7 @@ endif
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage durations regress elab formal formal-faults vectors mutants mutant-equiv unit-synth synth gls pnr pnr-report clean
+.PHONY: all lint test coverage cover-points durations regress elab formal formal-faults vectors mutants mutant-equiv unit-synth synth gls pnr pnr-report clean
 
 all: lint elab test
 
@@ -80,6 +80,11 @@ test:
 # Merge the coverage that make test collected and check it against the limit
 coverage:
 	TEST_BUILD_DIR=$(BUILD_DIR)/test BUILD_DIR=$(BUILD_DIR)/coverage dv/scripts/run_coverage.sh
+
+# The same, and also fail on a cover point or bin that no test hit
+cover-points:
+	COVER_POINTS_REQUIRED=1 TEST_BUILD_DIR=$(BUILD_DIR)/test BUILD_DIR=$(BUILD_DIR)/coverage \
+	  dv/scripts/run_coverage.sh
 
 # Keep the test times of the last make test, by which run_tests.sh orders the list
 durations:
