@@ -48,7 +48,8 @@ and the Python packages and runs everything that CI runs.
 | Command | What it does |
 |---|---|
 | `make test` | Builds every testbench with line, branch and covergroup coverage and runs the test list `dv/tests/tests.txt` with fixed seeds, assertions on and random initial state |
-| `make coverage` | Merges the coverage of the last `make test` and checks 90% of the RTL's lines and branches, with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`) |
+| `make coverage` | Merges the coverage of the last `make test` and checks 90% of the RTL's lines and branches, with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`). It also reports every cover property and covergroup bin with the tests that hit it |
+| `make cover-points` | The same as `make coverage`, and fails on a cover property or bin that no test hit and no exclusion names. Outside CI for now |
 | `make formal` | Proves with SymbiYosys that the syndrome queue, the client channel FIFO and the receive and transmit GCC buffers pass every entry once, in order, and within their depth, that a syndrome queue fed only in phases 8 to 47 of each slot is empty in phase 52 (unbounded), and that a flip-map bank applies every accepted and merged mask to its word exactly once, keeps its entries in order and within its depth, and gives its RAM port to the output read, the in-flight write and the head read in that order (k-induction of depth 2). Each property is also a concurrent assertion in simulation |
 | `make formal-faults` | Plants the faults of `dv/formal/faults.tsv` (deliberate test bugs, each in a scratch copy) and checks that each proof fails on its fault. Outside CI |
 | `make durations` | Writes the test times of the last `make test` to `dv/tests/durations.txt`, by which `make test` runs the longest tests first and the mutants the shortest catching test first |
@@ -297,16 +298,17 @@ acf_gcc_rx_fifo did not finish in the time available.
 
 | Issue | Reason |
 |---|---|
-| The top-level and window-memory tests have not been run since the reset release moved to the third cycle after `rst_n` rises | The change passed `make lint`, the three `ctl_*` tests and `dec_core_clean_w2`, `dec_core_relock`, `dec_core_ratio_1e-3_w2` and `dec_core_inflight_w2`. The testbenches now take the release cycle from the interface specification, and the checkers of the decoding core, the window memory and the receive timing take the staged resets, but the builds of `tb_top` and `tb_window_mem` had not finished, and `make elab` was not run for lack of memory |
+| The whole test list has not been run since the last changes of the reset release, the update path, the flip map and the acceptance | A run of `.ci/run` from a clean clone found every top-level test and the window-memory tests failing in their first cycles: a reset stage whose input was low from power-up and never fell showed a released reset until the first clock edge, and the bound checkers fired on the random initial state. Each stage's output is now the AND of its flop and its input. With that fix `window_mem_*`, `tx_400g`, `tx_100g`, `tx_inactive`, `tx_chan_change`, `rx_clean_w2`, `rx_ratio_2e-3_w2`, `rx_burst_16_w2`, `rx_w_change_6_2`, `cn_marker_1279`, `ln_rst_n`, `ln_tx_srst`, `ln_rx_srst`, `rs_random_1`, `rs_random_3` and `gl_gcc_full` passed (`make test` with `TESTS` and `COVERAGE=0`), and the same run had passed every unit test, all 20 `dec_core_*` tests with the held write-backs, the closing-flip rule and the new flip-map read selection, `make lint`, `make elab` and `make formal`. The rest of the list, `make coverage` and `make mutants` had not finished on the fixed design when this was written |
 | `make gls` has run only its X checks, on eight units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_tx` and `acf_line_stage` were not run. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
-| `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` stay flagged known until they are run again | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST and locked one frame earlier than the aligner model (seed 103, offset 42: sync in cycle 27,261, where the model waits for the marker of cycle 27,576). The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. The `frame_aligner_*` tests pass with the change, but the top-level tests have not been run with it yet, so the flags are kept |
+| `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. No directed test yet places the marker in the word before the release of `rst_n` and in the word of the release (review case RR-1) |
 | Closing flips beyond the conditions of the architecture document, section Closing flips, are still lost (AR-6) | Three closing groups in one backward syndrome queue or one flip-map bank in one issue cycle, or closing groups that fill a queue, defer flips into a block that has closed by the retry. No rule within the present queues and schedule avoids that. `dec_core_accept_w2` keeps its three such cases (4, 4 and 2 bits stay wrong, in the RTL and the model alike), and `rx_model_ratio_4e-3` defers one closing flip at W = 2 |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
-| `make synth` times the top with negative slack, so paths between units do not meet 3.0 ns before placement | The top's own logic, with the units as black boxes read as port lists, was mapped in about 27 minutes, and OpenSTA timed the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros) in about 10 minutes and 20.5 GB. The worst path, -119,305 ps, ran from the reset synchronizer through one inverter that drove 27,167 loads to `pready`, because nets between units are not buffered before placement and `pready` followed the synchronized reset. The RTL now drives `pready` from a flop of its own and releases the reset to each unit and to each subunit of the decoding core and the window memory through a register stage of its own, which moves the end of reset from the second to the third cycle after `rst_n` rises. The top has not been timed again since that change. The largest stage, the flip map's, drives about 11,800 reset pins of its 80 banks (147 each in the `acf_fm_bank` netlist), because the flip map passes one reset to all of them. The next group, about -3,150 ps, ends at the set memories' `word_nonzero_q` flags in the update path, whose start points were not reported in this run. No path between units has been fixed yet. Every unit has positive slack on its own, the lowest 839 ps in the retire scan |
+| `make synth` has not timed the whole hierarchy since the fixes of its failing paths | The last timing of the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros, OpenSTA in about 10 minutes and 20.5 GB) gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own and the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). The whole hierarchy was not timed again, because the machine could not give the 20.5 GB beside the test runs. The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
 | `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners. acf_dec_lane and acf_retire_scan have not reached the end of routing yet, acf_lane_read_mux stops in clock tree synthesis on hold at its reset pins, acf_fm_bank stops in macro placement, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason |
-| The cover points of the test plan have not been run on the whole test list | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`), and `make coverage` now fails on a cover property or bin that no test hit and that has no exclusion. Unit runs hit `c_limit_load_out_of_frame` (`ctl_regs`), `c_chan_switch` and `c_chan_adopt_first_frame` (`deframer_chan_relock`, `deframer_mode_errors`, `deframer_reset_in_frame`), `c_gcc_held_in_srst` (`deframer_gcc_srst`) and the forwarding and tail-merge covers of the window memory checker (`window_mem_*`). The points of `acf_dec_core_cov` and of the transmit checkers have not run, because the builds of `tb_top` and `tb_dec_core` did not finish on the loaded shared machine. The new tests `dec_core_column_w2` (line errors every 1,280 bits and a 16-row column burst, nothing deferred) and `rx_bursts_w3` to `rx_bursts_w5` (row bursts of 16, 96 and 640 bits at W = 3 to 5, for the empty bins of the cross of W with burst length) have not run yet either, so no exclusion has been written |
+| Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). `make coverage` reports each with the tests that hit it, and `make cover-points` fails on one that no test hit and no exclusion names. CI runs `make coverage` only, because the whole list has not yet been run against the points. On the unit tests and decoding-core tests alone 37 of 42 cover properties were hit. The new tests `rx_bursts_w3` to `rx_bursts_w5`, which fill the empty bins of the cross of W with burst length, have not passed a full run yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
-| M26 is waived as equivalent by reasoning, and M28 has not been run against its new check | `dv/mutants/waived.tsv` gives the reason for M26. Its miter (`make mutant-equiv`) passes the base case, but its induction step fails at an invariant that needs strengthening, see `dv/mutants/README.md`. M28 showed sof without valid at the client adapter's port, so it is no longer waived, and the client adapter checker now asserts that sof is low whenever valid is |
-| `.ci/run` took about 37 minutes on 8 cores, against the aim of half an hour | Measured before the changes below from a clean clone with an empty HOME: 2,227 s and about 189 CPU minutes, for 156 tests passed and 1 known failure, 28 mutants killed and 2 waived, coverage at 99.9% of lines and 99.7% of branches, and 2 proofs. On 2 cores the same work needed about 100 minutes. Since then the unit tests run while the top-level testbench builds, at a lower priority than the builds, the tests run longest first by `dv/tests/durations.txt` once `make durations` has written it after a full run (until then the list order is kept), the mutants start without their unmutated copy and take its verdicts from the test run, use every core and start with the rows that rebuild the top-level testbench, and M39 is caught by the control unit's own tests. `.ci/run` has not been timed with these changes, because the shared machine was at a load average of 50 to 60 |
+| M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) passes the base case, but its induction step fails at an invariant that needs strengthening, see `dv/mutants/README.md`. M28 is no longer waived: it shows sof without valid at the client adapter's port, and the client adapter checker now asserts that sof is low whenever valid is. Its kill by `make mutants` had not been seen when this was written |
+| `.ci/run` has not been timed since its steps were reordered | The last timed run took 2,227 s (about 37 minutes) and about 189 CPU minutes on 8 cores, against the aim of half an hour, and about 100 minutes on 2 cores. Since then the unit tests run while the top-level testbench builds, the tests run longest first once `make durations` has written `dv/tests/durations.txt`, the mutants take the unmutated verdicts from the test run and use every core, and M39 is caught by the control unit's own tests. The runs made since shared the machine with other builds at a load average of 10 to 60, so their times are not figures of `.ci/run`. |
+| The acceptance is not proved formally | A proof with two or three lanes and small queues needs the acceptance and its selection modules to take the lane and queue counts as parameters, or a small copy of the packages read only by the proof. Neither is built, so the acceptance is checked in simulation only, against the model in every cycle of the `dec_core_*` tests |
