@@ -608,6 +608,8 @@
     env.wait_phase(201);
     env.report.note("rst_n in mid-traffic");
     env.clock_reset.reset(3);
+    // Start the read so that it completes in the first cycle out of reset
+    repeat (RESET_RELEASE_CYCLES - 2) @(posedge vif.clk);
     env.apb.read(REG_ID, value);
     env.report.check(last_access() == env.log.reset_release, $sformatf(
                      "first access after rst_n completed in cycle %0d, block out of reset from %0d",

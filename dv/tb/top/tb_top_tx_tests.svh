@@ -346,6 +346,8 @@
     env.gcc.enabled = 1'b1;
     env.wait_frames(1);
     env.clock_reset.reset(3);
+    // Start the read so that it completes in the first cycle out of reset
+    repeat (RESET_RELEASE_CYCLES - 2) @(posedge vif.clk);
     env.apb.read(REG_ID, value);
     env.report.check(env.log.apb[$].cycle == env.log.reset_release, $sformatf(
                      "first access after rst_n completed in cycle %0d, block out of reset from %0d",
