@@ -37,7 +37,7 @@ module acf_client_rx_chk
 
   // Valid only out of reset
   a_no_valid_in_soft_reset :
-  assert property (@(posedge clk) disable iff (!checking_q) rx_srst |-> !m_client_tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q) rx_srst |-> !m_client_tvalid)
   else $error("m_client_tvalid high during rx_srst");
 
   // Skip the first edge, where a two-state simulation applies an already-low
@@ -67,18 +67,18 @@ module acf_client_rx_chk
   end
 
   a_dest_in_range :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
     (m_client_tvalid && out_decoded_q) |-> ((m_client_tdest & ~out_chan_last_q) == '0))
   else $error("m_client_tdest %0d beyond the frame's channelization", m_client_tdest);
 
   // Second row pair only beside the first
   a_next_with_first :
-  assert property (@(posedge clk) disable iff (!checking_q) in_next_valid |-> in_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q) in_next_valid |-> in_valid)
   else $error("second row pair without a first");
 
   // At most one client word completes per cycle
   a_one_slot_per_cycle :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
     (in_valid && !rx_srst) |-> total_bits < TOTAL_W'(2 * CLIENT_W))
   else $error("%0d payload bits in one cycle", total_bits);
 
@@ -89,7 +89,7 @@ module acf_client_rx_chk
       ((in_word == LAST_WORD) || (in_next_valid && in_next_word == LAST_WORD));
 
   a_last_slot :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking_q)
     frame_last |-> slot_done && slot_index == LAST_SLOT)
   else $error("frame ended with %0d slots delivered", slot_index);
 
