@@ -298,7 +298,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 
 | Issue | Reason |
 |---|---|
-| The whole test list has not been run since the last changes of the reset release, the update path, the flip map and the acceptance | A run of `.ci/run` from a clean clone found every top-level test and the window-memory tests failing in their first cycles: a reset stage whose input was low from power-up and never fell showed a released reset until the first clock edge, and the bound checkers fired on the random initial state. Each stage's output is now the AND of its flop and its input. With that fix `window_mem_*`, `tx_400g`, `tx_100g`, `tx_inactive`, `tx_chan_change`, `rx_clean_w2`, `rx_ratio_2e-3_w2`, `rx_burst_16_w2`, `rx_w_change_6_2`, `cn_marker_1279`, `ln_rst_n`, `ln_tx_srst`, `ln_rx_srst`, `rs_random_1`, `rs_random_3` and `gl_gcc_full` passed (`make test` with `TESTS` and `COVERAGE=0`), and the same run had passed every unit test, all 20 `dec_core_*` tests with the held write-backs, the closing-flip rule and the new flip-map read selection, `make lint`, `make elab` and `make formal`. The rest of the list, `make coverage` and `make mutants` had not finished on the fixed design when this was written |
+| The whole test list has not passed in one run since the last changes of the reset release, the update path, the flip map and the acceptance | A run of `.ci/run` from a clean clone found every top-level test and the window-memory tests failing in their first cycles: a reset stage whose input was low from power-up and never fell showed a released reset until the first clock edge, and the bound checkers fired on the random initial state. Each stage's output is now the AND of its flop and its input. A second clean-clone run with that fix passed `make lint`, `make elab`, `make formal` and 158 tests of the list, with four failures: `apb_regs` and `rx_srst` started their read in the first cycle after `rst_n` one cycle early for the three-cycle release (fixed in the tests, both then passed in a `make test` run with `TESTS` and `COVERAGE=0`), `rx_bursts_w4` (below), and `rs_random_5`, whose random initial state left the receive client adapter checker's own flag set before any reset edge (the checker is now also disabled while its reset is low). In that run `make mutants` killed 27 rows, M28 among them, and reported M29 and M53 as gone because the GCC FIFO's lines had moved by seven. Their line numbers are corrected. The run had not reached `make coverage` when this was written |
 | `make gls` has run only its X checks, on eight units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_tx` and `acf_line_stage` were not run. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
 | `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. No directed test yet places the marker in the word before the release of `rst_n` and in the word of the release (review case RR-1) |
 | `rx_bursts_w4` fails and is flagged known | The new test of row bursts of 16, 96 and 640 bits at W = 4 (seed 48) delivers GCC bytes that differ from the model from cycle 4,628 on (expected 0a, got d4, and the expected bytes appear six bytes early), while `rx_bursts_w3` and `rx_bursts_w5` pass. It was first run when this landed, with the top-level testbench of `make test` built with `COVERAGE=0`, and the cause, in the receive path or in the predictor of the GCC bytes, has not been found |
@@ -310,6 +310,6 @@ acf_gcc_rx_fifo did not finish in the time available.
 | Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). `make coverage` reports each with the tests that hit it, and `make cover-points` fails on one that no test hit and no exclusion names. CI runs `make coverage` only, because the whole list has not yet been run against the points. On the unit tests and decoding-core tests alone 37 of 42 cover properties were hit. The new tests `rx_bursts_w3` to `rx_bursts_w5`, which fill the empty bins of the cross of W with burst length, have not passed a full run yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
-| M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) passes the base case, but its induction step fails at an invariant that needs strengthening, see `dv/mutants/README.md`. M28 is no longer waived: it shows sof without valid at the client adapter's port, and the client adapter checker now asserts that sof is low whenever valid is. Its kill by `make mutants` had not been seen when this was written |
+| M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) passes the base case, but its induction step fails at an invariant that needs strengthening, see `dv/mutants/README.md`. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
 | `.ci/run` has not been timed since its steps were reordered | The last timed run took 2,227 s (about 37 minutes) and about 189 CPU minutes on 8 cores, against the aim of half an hour, and about 100 minutes on 2 cores. Since then the unit tests run while the top-level testbench builds, the tests run longest first once `make durations` has written `dv/tests/durations.txt`, the mutants take the unmutated verdicts from the test run and use every core, and M39 is caught by the control unit's own tests. The runs made since shared the machine with other builds at a load average of 10 to 60, so their times are not figures of `.ci/run`. |
 | The acceptance is not proved formally | A proof with two or three lanes and small queues needs the acceptance and its selection modules to take the lane and queue counts as parameters, or a small copy of the packages read only by the proof. Neither is built, so the acceptance is checked in simulation only, against the model in every cycle of the `dec_core_*` tests |
