@@ -301,6 +301,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 | The whole test list has not passed in one run since the last changes of the reset release, the update path, the flip map and the acceptance | A run of `.ci/run` from a clean clone found every top-level test and the window-memory tests failing in their first cycles: a reset stage whose input was low from power-up and never fell showed a released reset until the first clock edge, and the bound checkers fired on the random initial state. Each stage's output is now the AND of its flop and its input. A second clean-clone run with that fix passed `make lint`, `make elab`, `make formal` and 158 tests of the list, with four failures: `apb_regs` and `rx_srst` started their read in the first cycle after `rst_n` one cycle early for the three-cycle release (fixed in the tests, both then passed in a `make test` run with `TESTS` and `COVERAGE=0`), `rx_bursts_w4`, whose later steps slowed `m_gcc` below the GCC input of an earlier step still in flight, so the FIFO dropped six bytes (the test now keeps the sink fast enough for every earlier step), and `rs_random_5`, whose random initial state left the receive client adapter checker's own flag set before any reset edge (the checker is now also disabled while its reset is low, and `rs_random_5` then passed). In that run `make mutants` killed 27 rows, M28 among them, and reported M29 and M53 as gone because the GCC FIFO's lines had moved by seven. Their line numbers are corrected, and `make mutants` with `MUTANTS='M29|M53'` then killed both. The run had not reached `make coverage` when this was written |
 | `make gls` has run only its X checks, on eight units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_tx` and `acf_line_stage` were not run. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
 | `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. No directed test yet places the marker in the word before the release of `rst_n` and in the word of the release (review case RR-1) |
+| Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun |
 | Closing flips beyond the conditions of the architecture document, section Closing flips, are still lost (AR-6) | Three closing groups in one backward syndrome queue or one flip-map bank in one issue cycle, or closing groups that fill a queue, defer flips into a block that has closed by the retry. No rule within the present queues and schedule avoids that. `dec_core_accept_w2` keeps its three such cases (4, 4 and 2 bits stay wrong, in the RTL and the model alike), and `rx_model_ratio_4e-3` defers one closing flip at W = 2 |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
