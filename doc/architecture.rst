@@ -165,8 +165,8 @@ The core is ``acf_dec_core``, which contains three units.
        ``acf_dec_lane`` instances, acceptance, forward and backward syndrome
        queues and the retire scanner
    * - ``acf_window_mem``
-     - Delay line, flip map with its queues, block table, output sequencer,
-       output merge and the corrected ones and zeros counts
+     - Delay line, flip map with its queues, closing store, block table,
+       output sequencer, output merge and the corrected ones and zeros counts
 
 This chapter fixes the decoding schedule to the cycle. The reference model
 implements it as written, and the RTL must match the model in every corrected
@@ -286,6 +286,9 @@ Constants
    * - ``FM_KEEP``
      - 1
      - Flip-map entries that a forward group leaves free in a closing slot
+   * - ``CS_DEPTH``
+     - 16
+     - Entries of the closing store
    * - ``SCAN_OFFSET``
      - 52
      - First retire scan, cycles after the epoch start
@@ -530,8 +533,9 @@ its block, checked in this order:
   syndrome changes for it, and it is never deferred.
 
 At the end of the cycle after the acceptance cycle (u + 1) a lane XOR-writes
-into its own codeword r of set s the XOR of S(p) over its accepted and primer
-flips, when it has any.
+into its own codeword r of set s the XOR of S(p) over its accepted, stored and
+primer flips, when it has any. Stored flips are closing flips kept in the
+closing store (see Closing flips).
 The part of the syndrome that belongs to dropped and deferred flips stays in
 place, and the lane's other flips still apply.
 
@@ -633,7 +637,15 @@ B_(a_m - 1) closes at the end of the slot.
 
    eligible flip f:
        accepted[f] = accepted[syndrome group of f]
-       deferred[f] = not accepted[f]
+       stored[f]   = f is a closing flip  and  not accepted[f]
+                     and  crank[f] < cs_free
+       deferred[f] = not accepted[f]  and  not stored[f]
+
+The closing flips of an acceptance cycle are the eligible backward flips of a
+closing slot. crank[f] is the closing rank of f, counted from 0 over every
+closing flip of the issue cycle, accepted or not, by lane and within a lane by
+ascending position p. cs_free is the number of free closing store entries at
+the start of u.
 
 merge[g] and m depend only on the queue state and the ranks, never on which
 flips are accepted. A syndrome group is therefore accepted or deferred whole,
@@ -644,7 +656,8 @@ flips when their syndrome groups are deferred. A lane with at least one
 deferred flip is counted once on ``core_ctl_deferred`` in cycle u + 1, which is
 0 in every cycle that does not follow an acceptance cycle. Deferred flips stay
 in the lane's syndrome and are found again on the set's next decode, unless
-their block has closed by then (see Closing flips).
+their block has closed by then. A stored flip is not deferred and does not
+count.
 
 At the end of u the queues take their accepted groups in rank order.
 
@@ -671,51 +684,49 @@ Closing flips
 ~~~~~~~~~~~~~
 
 The backward flips of a closing slot are its closing flips. They correct
-B_(a_m - 1), which closes at the end of the slot, and their crossing codewords
-lie in set a_m - 1, which retires in epoch m after slot 0's commits, so a
-closing flip that is deferred is
-dropped in every later slot and its bit stays wrong. The rule protects them in
-two ways. Their flip-map groups rank before forward groups, so a forward word
-never takes a port that a closing group needs. In a closing slot a forward
-flip-map group keeps ``FM_KEEP`` entries of its queue free, so forward entries
-never fill a queue that a closing group needs later. The backward syndrome
-queues of a closing slot carry closing groups only, and the flip-map queues
-are empty at E_m + 8, because the last acceptance of the previous epoch is in
-E_m - 8 at the latest and a bank writes its four queued entries and one in
-flight within 12 cycles.
+B_(a_m - 1), which closes at the end of the slot, so a closing flip found
+again by a later slot is dropped, and at W = 5 and 6 set a_m is not decoded
+again in the epoch at all. Every closing flip is therefore decided in its own
+acceptance cycle. The queues take it when they can, and a closing flip that
+they cannot take is kept in the closing store (see Window memory), which the
+output merge applies to the block like the flip map.
 
-A closing flip is accepted when both of these hold for the closing groups of
-its slot, counted over the issue cycles up to and including its own. A group
-counts for its queue and its bank when it aims at them, whether or not it is
-accepted, in the same way as the rank counts it.
+The queues still favour closing flips. Their flip-map groups rank before
+forward groups, and in a closing slot a forward flip-map group keeps
+``FM_KEEP`` entries of its queue free. The backward syndrome queues of a
+closing slot carry closing groups only, and the flip-map queues are empty at
+E_m + 8, because the last acceptance of the previous epoch is in E_m - 8 at the
+latest and a bank writes its four queued entries and one in flight within 12
+cycles. The queues alone cannot take every closing flip. A flip-map bank takes
+at most ``FM_NEW_MAX`` groups a cycle, and the three errors of codeword 16c of
+set a_m in rows 0, 160 and 320 of column 16c of B_(a_m - 1) fall into three
+words of bank (0, 16c div 256). Ten closing flips in rows q, q + 64, ...,
+q + 576 of one issue cycle need ten entries of backward syndrome queue q at
+once.
 
-- its backward syndrome queue receives at most two closing groups in one issue
-  cycle and at most n + 3 in any n consecutive issue cycles, and
-- its flip-map bank receives no two closing groups within three consecutive
-  issue cycles.
+A stored flip is applied to the data and to its own codeword, but its crossing
+codeword p of set a_m - 1 is not updated. That set is never decoded again, and
+only the retire scan reads it. The scan therefore sees the word with the
+stored flip's crossing term still in it, which is exactly the word it saw when
+such a flip was lost, so the store changes no uncorrectable count or flag of
+B_(a_m - 1). A row whose last errors were stored flips is counted as
+uncorrectable and marks its frame, although its bits are corrected. Updating the crossing codeword before the scan would need up to
+``CS_DEPTH`` more writes into one bank of set a_m - 1 between E_m + 48 and
+E_m + 51, or reads of ``CS_DEPTH`` words of the retiring set in the scan cycle,
+and the flag of the block is read in E_m + 53 for row pair 0.
 
-The first condition keeps the queue at most 3 entries full whenever a second
-group arrives, since the queue takes at most two groups a cycle and commits one.
-For the second, forward groups leave the bank's queue at most
-``FM_Q_DEPTH`` - ``FM_KEEP`` entries full, so only a closing group can fill it.
-The queue then writes an entry within three cycles, because a
-read-modify-write takes two cycles and an output read delays it by at most one
-in that time, since two reads of one bank are at least 8 cycles apart. The
-closing group of rank 0 therefore finds room.
-
-No rule within the present queues and schedule accepts every closing flip. At
-W = 5 and 6 set a_m is decoded by slot 0 alone in epoch m and never again, so a
-closing flip must be taken in its own acceptance cycle, and a flip-map bank
-takes at most ``FM_NEW_MAX`` groups in a cycle. When codeword 16c of set a_m
-has its three errors in rows 0, 160 and 320 of column 16c of B_(a_m - 1), the
-three flips fall into three words of flip-map bank (0, 16c div 256), so one of them is
-deferred whatever the ranking. In the same way, ten closing flips in rows q,
-q + 64, ..., q + 576 of one issue cycle need ten entries of backward syndrome
-queue q at once. Taking such patterns whole would need storage for held groups
-with several writes per queue and cycle, which is far larger than the
-acceptance. Their bits stay wrong, and since the stored syndromes still match
-the data, the scan of the retiring set counts the rows that hold them like any
-other uncorrected error.
+A closing flip is lost only when it is not accepted and its closing rank is
+at least cs_free. It then counts as deferred, and it is dropped in the later
+slots. No closing flip of a slot is lost when, in each of its acceptance
+cycles, the closing flips of the issue cycle and the entries held at the start
+of the cycle number at most ``CS_DEPTH``, since every closing rank is then
+below cs_free. In steady state the entries of B_(a_m - 1) are freed as its row
+pairs are output from E_m + 48 to E_m + 367, so a closing slot shares the
+store only with the entries of the previous closing block in row pairs not
+yet output. A pattern that overflows the store is the one of 16 lanes that each
+flip three bits of B_(a_m - 1) in rows q, q + 64, ..., q + 576. Queue q takes
+the two groups of rank 0 and 1, and of the other flips only those of closing
+rank below cs_free are stored.
 
 Queue budget
 ~~~~~~~~~~~~
@@ -771,9 +782,10 @@ Two cases follow from these rules.
 
 In steady state the outgoing block B_(m-W) takes flips from slot 0 only, and
 those flips update the retiring set like any other crossing set. These are the
-closing flips of the Acceptance and queues section. A closing flip that is
-deferred is dropped later, so it stays wrong, and the scan still counts the
-row that holds it.
+closing flips of the Acceptance and queues section. A stored closing flip does
+not update the retiring set, and the scan counts its row from a word that
+still holds the flip's crossing term. A closing flip that is lost is dropped
+later, so it stays wrong, and the scan still counts the row that holds it.
 
 Window changes and loss of frame
 --------------------------------
@@ -843,6 +855,25 @@ its push, because a bank holds at most four queued entries and one in flight
 and sees at most one output read in any 14 cycles, so nothing of block m-7 is
 pending then.
 
+Closing store
+~~~~~~~~~~~~~
+
+The closing store holds the stored closing flips in ``CS_DEPTH`` entries of
+flip-flops. An entry holds a valid bit, the block slot, the row pair k and the
+bit of the row pair, 640 (p mod 2) + r for the flip at row p and column r. In
+acceptance cycle u the update path presents the closing flips of closing rank
+0 to ``CS_DEPTH`` - 1 with their stored flags, and the stored flip of closing
+rank n is written at the end of u into the free entry that has n free entries
+below it. Because n < cs_free, that entry exists, and no two stored flips
+share one.
+
+An entry is freed at the end of the read cycle R of its row pair, in which the
+output merge applies it, whether the row pair is the first or the second of
+the cycle. A flush frees every entry. A stored flip of epoch m is written by
+the end of E_m + 47, and its block is read from N = E_m + 48 on, so every
+stored flip is in place for the read of its row pair. Every block is output
+once, so every entry is freed exactly once.
+
 Output merge
 ~~~~~~~~~~~~
 
@@ -854,9 +885,10 @@ the delay line and from its five flip-map words. For each word the merge forms
    flips = (tag ? ram : 0)
          ^ (mask of the in-flight read-modify-write when its address matches)
          ^ (masks of every queued entry for the address)
+         ^ (bits of every closing store entry of the row pair)
 
-with the tag, the in-flight entry and the queue entries taken at the start of
-R. Every
+with the tag, the in-flight entry, the queue entries and the closing store
+taken at the start of R. Every
 flip of the block has been requested by then, since the block closed before
 its due cycle. The merge forwards the in-flight entry because its write can be
 held back by this very read. The output row pair is ``raw ^ flips``, or
@@ -1011,13 +1043,17 @@ decoding-core testbench and in every top-level test.
    that is not yet freed, and for every codeword r, the stored word equals the
    syndrome of codeword r of set t computed from the corrected blocks. A
    corrected block is the received block XOR its flips as the output merge
-   forms them (tagged word, in-flight mask, queued mask). The primer block is
-   the received block XOR the primer flips applied so far.
+   forms them (tagged word, in-flight mask, queued mask, closing store). The
+   primer block is the received block XOR the primer flips applied so far. In
+   set a_m - 1 the stored word of codeword p also holds the crossing terms of
+   the stored flips in row p.
 2. **Every accepted flip updates both codewords exactly once.** An entry
    leaves its queue exactly once and is committed exactly once. Over a slot,
    the XOR of the deltas committed to each codeword equals the XOR of the
    crossing terms of the accepted flips aimed at it, and each own write-back
-   equals the XOR of S(p) over the lane's accepted and primer flips. Over the
+   equals the XOR of S(p) over the lane's accepted, stored and primer flips.
+   A stored flip updates its own codeword exactly once and is applied to the
+   output exactly once. Over the
    life of a block slot, the XOR of all masks committed to each flip-map word
    equals the accepted flips in it. No commit reaches a set outside s-1 and s+1 of its
    slot, and no write reaches a freed set before its reuse.
@@ -1076,19 +1112,26 @@ the checker to catch a broken invariant even when the output still matches.
        does not fit. In a closing slot, a backward group takes the flip-map
        port ahead of a forward word of a lower lane, and a forward group is
        deferred when it would leave fewer than ``FM_KEEP`` entries free.
-       DEFERRED counts each lane with a deferred flip once, and dropped and
-       primer flips never count. The residual bits of each block match the
-       model, and every deferred closing flip falls outside the conditions of
-       Closing flips.
+       DEFERRED counts each lane with a deferred flip once, and dropped,
+       stored and primer flips never count. The residual bits of each block
+       match the model.
+   * - Closing store
+     - At W = 2, closing flips that slot 0 cannot queue because of a
+       syndrome-queue port limit, a full syndrome queue and a flip-map queue
+       filled by closing groups. They are stored, every bit is corrected, and
+       the uncorrectable count of each block matches the model. A case with
+       16 lanes that each flip three bits in rows of one backward queue fills
+       the store, and exactly the flips of closing rank cs_free and above are
+       lost and counted as deferred lanes.
    * - Closing flips under queue pressure
      - Random errors at 1e-3 and at 4e-3 at every W. Every block also gets
        eight clusters of two rows of one backward syndrome queue, with four
        errors each in one issue cycle, and four trains into one flip-map bank,
        with a forward word every other issue cycle and a row with four errors
-       every third. No closing flip that meets the conditions of Closing flips
-       is deferred. At W = 2 some issue cycle has two closing groups in one
-       syndrome queue and some forward word shares a bank with a closing
-       group. The number of deferred closing flips is reported.
+       every third. No closing flip is lost. At W = 2 some closing flip is
+       stored. The model checks in every run that a closing flip is lost only
+       in a cycle whose closing flips and held entries exceed ``CS_DEPTH``,
+       and the numbers of stored and lost closing flips are reported.
    * - Column patterns
      - Line errors every 1,280 bits (ERR_GAP = 1280), which put an error at
        column 639 of every odd row, and a column burst of 16 rows within one
