@@ -374,8 +374,17 @@ package acf_rx_model_pkg;
     int        syn_group;
     int        fm_group;
     bit        closing;
+    int        crank;
     bit        accepted;
+    bit        stored;
   } flip_t;
+
+  // Closing flip kept in the closing store
+  typedef struct {
+    int block;
+    int pair;
+    int bit_index;
+  } store_entry_t;
 
   // Group of flips bound for one queue
   typedef struct {
@@ -414,21 +423,21 @@ package acf_rx_model_pkg;
     longint unfit_port[2];
     longint unfit_depth[2];
     bit closing;
-    longint closing_deferred;
+    int cs_free;
+    longint closing_stored;
+    longint closing_lost;
     longint closing_inside;
     longint closing_pairs;
     longint closing_shared;
     longint closing_kept;
-    int closing_counts[ALL_QUEUES][$];
-    int closing_last[ALL_QUEUES];
-    bit closing_outside[ALL_QUEUES];
 
     function new();
       for (int kind = 0; kind < 2; kind++) begin
         unfit_port[kind]  = 0;
         unfit_depth[kind] = 0;
       end
-      closing_deferred = 0;
+      closing_stored = 0;
+      closing_lost = 0;
       closing_inside = 0;
       closing_pairs = 0;
       closing_shared = 0;
@@ -447,6 +456,7 @@ package acf_rx_model_pkg;
         tail[q] = -1;
       end
       closing = 0;
+      cs_free = CS_DEPTH;
       flips.delete();
       groups.delete();
       for (int l = 0; l < LANES; l++) lane_deferred[l] = 0;
@@ -471,7 +481,9 @@ package acf_rx_model_pkg;
       flip.syn_group  = find_group(0, syn_queue, syn_target, 1);
       flip.fm_group   = find_group(1, fm_queue, fm_target, 1);
       flip.closing    = closing && backward;
+      flip.crank      = 0;
       flip.accepted   = 0;
+      flip.stored     = 0;
       groups[flip.syn_group].backward = backward;
       groups[flip.fm_group].backward = backward;
       groups[flip.syn_group].value ^= segment_t'(term);
@@ -563,11 +575,21 @@ package acf_rx_model_pkg;
       foreach (groups[g]) if (!groups[g].is_fm) groups[g].whole = groups[g].fits;
       foreach (flips[f])
       if (!groups[flips[f].fm_group].fits) groups[flips[f].syn_group].whole = 0;
+      // Rank the closing flips by lane, then by position, and store those not accepted
+      foreach (flips[f]) begin
+        if (!flips[f].closing) continue;
+        foreach (flips[h])
+        if (flips[h].closing && (flips[h].lane < flips[f].lane || (flips[h].lane == flips[f].lane
+            && flips[h].syn_target < flips[f].syn_target)))
+          flips[f].crank++;
+      end
       count = 0;
       foreach (flips[f]) begin
         flips[f].accepted = groups[flips[f].syn_group].whole;
-        if (!flips[f].accepted) lane_deferred[flips[f].lane] = 1;
-        if (!flips[f].accepted && flips[f].closing) closing_deferred++;
+        flips[f].stored = flips[f].closing && !flips[f].accepted && flips[f].crank < cs_free;
+        if (!flips[f].accepted && !flips[f].stored) lane_deferred[flips[f].lane] = 1;
+        if (flips[f].stored) closing_stored++;
+        if (!flips[f].accepted && !flips[f].stored && flips[f].closing) closing_lost++;
       end
       for (int l = 0; l < LANES; l++) if (lane_deferred[l]) count++;
 
@@ -586,56 +608,30 @@ package acf_rx_model_pkg;
       return count;
     endfunction
 
-    // Judge the closing groups of one issue cycle against the guaranteed conditions
-    function int closing_check(int issue);
+    // Count the closing flips lost although the store had room for every closing flip
+    function int closing_check();
       int count;
+      int closing_flips;
       bit seen[ALL_QUEUES];
-      if (issue == 0)
-        for (int q = 0; q < ALL_QUEUES; q++) begin
-          closing_counts[q].delete();
-          closing_last[q] = -ISSUE_CYCLES;
-          closing_outside[q] = 0;
-        end
+      int per_queue[ALL_QUEUES];
       for (int q = 0; q < ALL_QUEUES; q++) begin
         seen[q] = 0;
-        closing_counts[q].push_back(0);
+        per_queue[q] = 0;
       end
       foreach (groups[g]) begin
-        int q;
         if (!groups[g].backward) continue;
-        q = groups[g].queue;
-        closing_counts[q][$]++;
-        seen[q] = 1;
+        per_queue[groups[g].queue]++;
+        seen[groups[g].queue] = 1;
       end
       foreach (groups[g])
       if (groups[g].is_fm && !groups[g].backward && seen[groups[g].queue]) closing_shared++;
+      for (int q = 0; q < SYN_QUEUES; q++) if (per_queue[q] >= 2) closing_pairs++;
 
-      // Syndrome queues: two a cycle, n + 3 in n cycles; banks: one in three cycles
-      for (int q = 0; q < ALL_QUEUES; q++) begin
-        if (!seen[q]) continue;
-        if (q < SYN_QUEUES) begin
-          int sum;
-          int n;
-          if (closing_counts[q][$] == 2) closing_pairs++;
-          if (closing_counts[q][$] > 2) closing_outside[q] = 1;
-          sum = 0;
-          n = 0;
-          for (int i = closing_counts[q].size() - 1; i >= 0; i--) begin
-            sum += closing_counts[q][i];
-            n++;
-            if (sum > n + 3) closing_outside[q] = 1;
-          end
-        end else begin
-          if (closing_counts[q][$] > 1 || issue - closing_last[q] < 3) closing_outside[q] = 1;
-          closing_last[q] = issue;
-        end
-      end
-
+      closing_flips = 0;
+      foreach (flips[f]) if (flips[f].closing) closing_flips++;
       count = 0;
-      foreach (flips[f])
-      if (flips[f].closing && !flips[f].accepted && !closing_outside[flips[f].syn_queue]
-          && !closing_outside[flips[f].fm_queue])
-        count++;
+      if (closing_flips <= cs_free)
+        foreach (flips[f]) if (flips[f].closing && !flips[f].accepted && !flips[f].stored) count++;
       closing_inside += count;
       return count;
     endfunction
@@ -715,6 +711,14 @@ package acf_rx_model_pkg;
     segment_t fm_ram[FM_BANKS][FM_WORDS];
     bit fm_tag[FM_BANKS][FM_WORDS];
 
+    // Closing store, entries written this cycle, and the stored flips of each block
+    store_entry_t store[$];
+    store_entry_t store_new[$];
+    line_t stored_bits[RAW_RING][WORDS_PER_FRAME];
+    syndrome_t stored_cross[CW_PER_SET];
+    int stored_cross_set;
+    int max_store_occ;
+
     // Crossing updates of the running slot
     syndrome_t cross_applied[2][CW_PER_SET];
     syndrome_t cross_committed[2][CW_PER_SET];
@@ -787,8 +791,12 @@ package acf_rx_model_pkg;
       raw_active = 0;
       raw_block = 0;
       deferred_shown = 0;
+      max_store_occ = 0;
       for (int i = 0; i < RAW_RING; i++)
-        for (int k = 0; k < WORDS_PER_FRAME; k++) applied[i][k] = '0;
+        for (int k = 0; k < WORDS_PER_FRAME; k++) begin
+          applied[i][k] = '0;
+          stored_bits[i][k] = '0;
+        end
       reset_core();
     endfunction
 
@@ -833,6 +841,9 @@ package acf_rx_model_pkg;
       end
       for (int i = 0; i < 16; i++) pipe_valid[i] = 0;
       own_held = 0;
+      store.delete();
+      store_new.delete();
+      clear_stored_cross();
       for (int k = 0; k < WORDS_PER_FRAME; k++) primer_flips[k] = '0;
       table_flag.delete();
       table_count.delete();
@@ -859,6 +870,11 @@ package acf_rx_model_pkg;
         cross_applied[d][r]   = '0;
         cross_committed[d][r] = '0;
       end
+    endfunction
+
+    function void clear_stored_cross();
+      stored_cross_set = NO_SET;
+      for (int r = 0; r < CW_PER_SET; r++) stored_cross[r] = '0;
     endfunction
 
     function longint epoch_cycle(int m);
@@ -1021,13 +1037,22 @@ package acf_rx_model_pkg;
       return flips;
     endfunction
 
+    // Closing store entries of a row pair as the output merge applies them
+    function line_t store_flips(int block, int k);
+      line_t flips;
+      flips = '0;
+      foreach (store[e]) if (store[e].block == block && store[e].pair == k) flips[store[e].bit_index] ^= 1'b1;
+      return flips;
+    endfunction
+
     // Corrected view of a block for the syndrome invariant
     function void load_view(int block);
       int index;
       index = block % SET_MEMS;
       if (view_block[index] == block) return;
       for (int k = 0; k < WORDS_PER_FRAME; k++)
-      view[index][k] = (block == 0) ? primer_flips[k] : pair_flips(block, k, 0);
+      view[index][k] = (block == 0) ? primer_flips[k]
+          : pair_flips(block, k, 0) ^ stored_bits[block%RAW_RING][k];
       view_block[index] = block;
     endfunction
 
@@ -1039,7 +1064,10 @@ package acf_rx_model_pkg;
         int wrong;
         set = owner[index];
         if (set == NO_SET || set == epoch) continue;
-        for (int r = 0; r < CW_PER_SET; r++) expected[r] = gen_syn[index][r];
+        for (int r = 0; r < CW_PER_SET; r++) begin
+          expected[r] = gen_syn[index][r];
+          if (set == stored_cross_set) expected[r] ^= stored_cross[r];
+        end
         load_view(set - 1);
         for (int k = 0; k < WORDS_PER_FRAME; k++)
         for (int h = 0; h < CHUNKS_PER_PAIR; h++) begin
@@ -1106,7 +1134,7 @@ package acf_rx_model_pkg;
             addr = fm_word(block, k);
             stored[FM_SEG_W*segment+:FM_SEG_W] = fm_tag[bank][addr] ? fm_ram[bank][addr] : '0;
           end
-          if (stored != applied[block%RAW_RING][k]) wrong++;
+          if (stored != (applied[block%RAW_RING][k] ^ stored_bits[block%RAW_RING][k])) wrong++;
         end
       end
       expect_true(
@@ -1196,7 +1224,9 @@ package acf_rx_model_pkg;
         k = pairs[i];
         slot = block % RAW_RING;
         raw = {raw_rows[slot][2*k+1], raw_rows[slot][2*k]};
-        flips = pair_flips(block, k, 1);
+        flips = pair_flips(block, k, 1) ^ store_flips(block, k);
+        for (int e = store.size() - 1; e >= 0; e--)
+        if (store[e].block == block && store[e].pair == k) store.delete(e);
         expect_true(flips == applied[slot][k], $sformatf(
                     "merged flips of block %0d pair %0d", block, k));
         expect_true(now - arrival[slot] - longint'(k) < longint'(DL_ROW_PAIRS), $sformatf(
@@ -1478,6 +1508,10 @@ package acf_rx_model_pkg;
 
       // End of cycle: tail merges, then new entries in rank order
       take_updates(updates);
+      foreach (store_new[i]) store.push_back(store_new[i]);
+      store_new.delete();
+      if (store.size() > CS_DEPTH) fail($sformatf("closing store holds %0d entries", store.size()));
+      if (store.size() > max_store_occ) max_store_occ = store.size();
       for (int q = 0; q < ALL_QUEUES; q++) begin
         int depth;
         depth = (q < SYN_QUEUES) ? SYN_Q_DEPTH : FM_Q_DEPTH;
@@ -1534,7 +1568,13 @@ package acf_rx_model_pkg;
           fail($sformatf("tags of block %0d cleared before its output", block));
         for (int b = 0; b < FM_BANKS; b++)
         for (int a = 0; a < FM_WORDS_PER_BLOCK; a++) fm_tag[b][FM_WORDS_PER_BLOCK*slot_index+a] = 0;
-        for (int k = 0; k < WORDS_PER_FRAME; k++) applied[(epoch-1)%RAW_RING][k] = '0;
+        for (int k = 0; k < WORDS_PER_FRAME; k++) begin
+          applied[(epoch-1)%RAW_RING][k] = '0;
+          stored_bits[(epoch-1)%RAW_RING][k] = '0;
+        end
+        foreach (store[e])
+        if (store[e].block == block)
+          fail($sformatf("closing store entry of block %0d left at its tag clear", block));
       end
 
       if (epoch >= 2 && phase_epoch == 0) w_shown = w_now;
@@ -1594,6 +1634,7 @@ package acf_rx_model_pkg;
       issue = pipe_issue[index];
       acceptance.clear();
       acceptance.closing = slot == 0 && !growth && set - 1 >= 1 && set - 1 == oldest - 1;
+      acceptance.cs_free = CS_DEPTH - store.size();
 
       // Queue views at the start of the cycle
       for (int q = 0; q < ALL_QUEUES; q++) begin
@@ -1650,8 +1691,8 @@ package acf_rx_model_pkg;
       deferred_count = acceptance.judge();
       acceptance.updates(updates);
       if (acceptance.closing)
-        expect_true(acceptance.closing_check(issue) == 0, $sformatf(
-                    "closing flip within the guaranteed conditions deferred in issue cycle %0d", issue));
+        expect_true(acceptance.closing_check() == 0, $sformatf(
+                    "closing flip lost in issue cycle %0d although the store had room", issue));
 
       // A backward group is taken whole
       foreach (acceptance.groups[g])
@@ -1666,9 +1707,25 @@ package acf_rx_model_pkg;
       foreach (acceptance.flips[f]) begin
         int x;
         int y;
-        if (!acceptance.flips[f].accepted) continue;
         x = flip_x[f];
         y = flip_y[f];
+        if (acceptance.flips[f].stored) begin
+          store_entry_t entry;
+          entry.block = flip_block[f];
+          entry.pair = x / 2;
+          entry.bit_index = ROW_W * (x % 2) + y;
+          store_new.push_back(entry);
+          own_delta[acceptance.flips[f].lane] ^= pos_syn[flip_p[f]];
+          applied[flip_block[f]%RAW_RING][x/2][ROW_W*(x%2)+y] ^= 1'b1;
+          stored_bits[flip_block[f]%RAW_RING][x/2][ROW_W*(x%2)+y] ^= 1'b1;
+          if (stored_cross_set != flip_block[f]) begin
+            clear_stored_cross();
+            stored_cross_set = flip_block[f];
+          end
+          stored_cross[x] ^= pos_syn[ROW_W+y];
+          continue;
+        end
+        if (!acceptance.flips[f].accepted) continue;
         own_delta[acceptance.flips[f].lane] ^= pos_syn[flip_p[f]];
         applied[flip_block[f]%RAW_RING][x/2][ROW_W*(x%2)+y] ^= 1'b1;
         applied_total++;

@@ -37,6 +37,7 @@ module tb_rx_model;
     int    column_length;
     int    error_period;
     int    clusters;
+    int    cluster_rows;
     int    trains;
     int    out_frames;
     int    chan;
@@ -56,6 +57,7 @@ module tb_rx_model;
     int          flagged;
     longint      deferred;
     longint      lost;
+    longint      stored;
     longint      pairs;
     longint      shared;
     int          highest;
@@ -93,6 +95,7 @@ module tb_rx_model;
     config_value.burst_blocks = 0;
     config_value.column_length = 0;
     config_value.clusters = 0;
+    config_value.cluster_rows = CLUSTER_ROWS;
     config_value.trains = 0;
     config_value.error_period = 0;
     config_value.out_frames = 3;
@@ -205,7 +208,7 @@ module tb_rx_model;
                                random.below(ROW_W), config_value.column_length);
     end
 
-    // Add clusters of stalled rows, two rows of one backward queue with four errors each in one issue cycle
+    // Add clusters of stalled rows, rows of one backward queue with four errors each in one issue cycle
     for (int f = PRIMER_FRAME + 1; f < total_frames; f++) begin
       for (int n = 0; n < config_value.clusters; n++) begin
         int issue;
@@ -214,10 +217,10 @@ module tb_rx_model;
         int lanes[$];
         issue = random.below(ISSUE_CYCLES);
         queue = random.below(64);
-        first_row = random.below(8);
+        first_row = random.below(10 - config_value.cluster_rows);
         for (int l = 0; l < LANES; l++) lanes.push_back(l);
         lanes.shuffle();
-        for (int i = 0; i < CLUSTER_ROWS; i++)
+        for (int i = 0; i < config_value.cluster_rows; i++)
           for (int e = 0; e < 4; e++)
             channel.add_row_burst(f, queue + 64 * (first_row + i), LANES * issue + lanes[4*i+e], 1);
       end
@@ -460,13 +463,14 @@ module tb_rx_model;
         config_value.label, model.core.acceptance.unfit_port[0],
         model.core.acceptance.unfit_depth[0], model.core.acceptance.unfit_port[1],
         model.core.acceptance.unfit_depth[1]);
-    result.lost  = model.core.acceptance.closing_deferred;
+    result.lost  = model.core.acceptance.closing_lost;
+    result.stored = model.core.acceptance.closing_stored;
     result.pairs = model.core.acceptance.closing_pairs;
     result.shared = model.core.acceptance.closing_shared;
     $display(
-        "tb_rx_model: %s: %0d closing flips deferred, %0d of them within the guaranteed conditions, %0d issue cycles with two closing groups in one syndrome queue, %0d forward words beside closing groups, %0d kept out",
-        config_value.label, result.lost, model.core.acceptance.closing_inside, result.pairs,
-        result.shared, model.core.acceptance.closing_kept);
+        "tb_rx_model: %s: %0d closing flips stored, %0d lost, %0d of them with room in the store, closing store peak %0d, %0d issue cycles with two closing groups in one syndrome queue, %0d forward words beside closing groups, %0d kept out",
+        config_value.label, result.stored, result.lost, model.core.acceptance.closing_inside,
+        model.core.max_store_occ, result.pairs, result.shared, model.core.acceptance.closing_kept);
   endtask
 
   // Random errors at one ratio for every W
@@ -486,21 +490,27 @@ module tb_rx_model;
     end
   endtask
 
-  // Random errors with clusters of stalled rows in every block
-  task automatic test_squeeze(real ratio);
+  // Random errors with clusters of stalled rows in every block, no closing flip lost
+  task automatic test_squeeze(real ratio, int cluster_rows, bit must_store);
     for (int w = W_MIN; w <= W_MAX; w++) begin
       run_config_t config_value;
       run_result_t result;
-      config_value = default_config($sformatf("squeeze %.0e W %0d", ratio, w), w);
+      config_value = default_config(cluster_rows == CLUSTER_ROWS ?
+                                    $sformatf("squeeze %.0e W %0d", ratio, w) :
+                                    $sformatf("squeeze %.0e rows %0d W %0d", ratio, cluster_rows, w), w);
       config_value.ratio = ratio;
       config_value.clusters = 8;
+      config_value.cluster_rows = cluster_rows;
       config_value.trains = 4;
       run_stream(config_value, result);
+      check(result.lost == 0, $sformatf("W %0d: %0d closing flips lost", w, result.lost));
       if (w == W_MIN) begin
         check(result.pairs > 0, $sformatf(
               "W %0d: the clusters never put two closing groups into one syndrome queue", w));
         check(result.shared > 0, $sformatf(
               "W %0d: the trains never put a forward word beside a closing group", w));
+        if (must_store)
+          check(result.stored > 0, $sformatf("W %0d: no closing flip was stored", w));
       end
     end
   endtask
@@ -833,6 +843,34 @@ module tb_rx_model;
     expected.push_back(update(FM_QUEUE_BASE + 14, 0, 65, mask_of('{129})));
     check_updates(acceptance, "merge below an append", expected);
 
+    // Closing slot, one free syndrome entry and three free store entries: closing ranks 1 and 2
+    // are stored, ranks 3 and 4 are lost
+    acceptance.clear();
+    acceptance.closing = 1;
+    acceptance.cs_free = 3;
+    acceptance.occ[BACKWARD_BASE+5] = SYN_Q_DEPTH;
+    acceptance.pop[BACKWARD_BASE+5] = 1;
+    add_backward(acceptance, 3, 5, 14, 60);
+    add_backward(acceptance, 7, 5, 14, 60);
+    add_backward(acceptance, 1, 69, 11, 62);
+    add_backward(acceptance, 2, 133, 13, 64);
+    add_backward(acceptance, 9, 133, 13, 64);
+    deferred = acceptance.judge();
+    check(deferred == 2, $sformatf("closing store: %0d deferred lanes, expected 2", deferred));
+    foreach (acceptance.flips[f]) begin
+      int lane;
+      lane = acceptance.flips[f].lane;
+      check(acceptance.flips[f].accepted == (lane == 1) && acceptance.flips[f].stored
+            == (lane == 2 || lane == 3), $sformatf("closing store: flip of lane %0d", lane));
+    end
+    check(acceptance.closing_stored == 2 && acceptance.closing_lost == 2, $sformatf(
+          "closing store: %0d stored and %0d lost, expected 2 and 2", acceptance.closing_stored,
+          acceptance.closing_lost));
+    expected.delete();
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 69, segment_t'(bch.position_syndrome_of(641))));
+    expected.push_back(update(FM_QUEUE_BASE + 11, 0, 62, mask_of('{129})));
+    check_updates(acceptance, "closing store", expected);
+
     // Two entries for one target are committed and forwarded from both
     core = new(bch);
     core.owner[3] = 3;
@@ -961,8 +999,9 @@ module tb_rx_model;
       "ratio_1e-3": test_ratio(1.0e-3, 1);
       "ratio_2e-3": test_ratio(2.0e-3, 0);
       "ratio_4e-3": test_ratio(4.0e-3, 0);
-      "squeeze_1e-3": test_squeeze(1.0e-3);
-      "squeeze_4e-3": test_squeeze(4.0e-3);
+      "squeeze_1e-3": test_squeeze(1.0e-3, CLUSTER_ROWS, 1);
+      "squeeze_4e-3": test_squeeze(4.0e-3, CLUSTER_ROWS, 0);
+      "squeeze_rows4_4e-3": test_squeeze(4.0e-3, 4, 1);
       "burst_16": test_burst(16);
       "burst_96": test_burst(96);
       "burst_640": test_burst(640);
