@@ -125,7 +125,7 @@ the deframer and the receive client adapter are placed in the top level. The
 control unit, the decoding core and the window memory take the synchronized
 reset and place one stage for each of their subunits inside, which gives the
 scheduler, the update path, the output sequencer, the block table, the delay
-line, the flip map and the output merge a stage each. A stage clears at once
+line, the flip map, the closing store and the output merge a stage each. A stage clears at once
 when the synchronizer clears, so the assertion stays asynchronous. The output
 of the synchronizer and of every stage is the AND of its flop and its reset
 input, so it is low whenever its input is low, also when the input was low from
@@ -643,8 +643,8 @@ B_(a_m - 1) closes at the end of the slot.
 
 The closing flips of an acceptance cycle are the eligible backward flips of a
 closing slot. crank[f] is the closing rank of f, counted from 0 over every
-closing flip of the issue cycle, accepted or not, by lane and within a lane by
-ascending position p. cs_free is the number of free closing store entries at
+closing flip of the issue cycle, accepted or not, by ascending lane and within
+a lane by ascending position p. cs_free is the number of free closing store entries at
 the start of u.
 
 merge[g] and m depend only on the queue state and the ranks, never on which
@@ -704,16 +704,19 @@ words of bank (0, 16c div 256). Ten closing flips in rows q, q + 64, ...,
 q + 576 of one issue cycle need ten entries of backward syndrome queue q at
 once.
 
-A stored flip is applied to the data and to its own codeword, but its crossing
-codeword p of set a_m - 1 is not updated. That set is never decoded again, and
-only the retire scan reads it. The scan therefore sees the word with the
-stored flip's crossing term still in it, which is exactly the word it saw when
-such a flip was lost, so the store changes no uncorrectable count or flag of
-B_(a_m - 1). A row whose last errors were stored flips is counted as
-uncorrectable and marks its frame, although its bits are corrected. Updating the crossing codeword before the scan would need up to
-``CS_DEPTH`` more writes into one bank of set a_m - 1 between E_m + 48 and
-E_m + 51, or reads of ``CS_DEPTH`` words of the retiring set in the scan cycle,
-and the flag of the block is read in E_m + 53 for row pair 0.
+A stored flip is applied to the data and to its own codeword. Its update of
+the crossing codeword p of set a_m - 1 stays pending in the store and is never
+committed, because that set is never decoded again and retires in the same
+epoch. The syndrome of codeword p of set a_m - 1 is therefore the stored word
+XOR the crossing terms of the store entries in row p. Only the retire scan
+reads the set, and it counts codeword p as uncorrectable when its nonzero bit
+is set or a store entry of B_(a_m - 1) lies in row p. A row whose last errors
+were stored flips is counted and marks its frame, although its bits are
+corrected. A stored miscorrection, which the stored word alone would not show,
+is never left unmarked. Committing the crossing updates before the scan would
+need up to ``CS_DEPTH`` more writes into one bank of set a_m - 1 between
+E_m + 48 and E_m + 51, or reads of ``CS_DEPTH`` words of the retiring set in the
+scan cycle, and the flag of the block is read in E_m + 53 for row pair 0.
 
 A closing flip is lost only when it is not accepted and its closing rank is
 at least cs_free. It then counts as deferred, and it is dropped in the later
@@ -723,10 +726,16 @@ of the cycle number at most ``CS_DEPTH``, since every closing rank is then
 below cs_free. In steady state the entries of B_(a_m - 1) are freed as its row
 pairs are output from E_m + 48 to E_m + 367, so a closing slot shares the
 store only with the entries of the previous closing block in row pairs not
-yet output. A pattern that overflows the store is the one of 16 lanes that each
-flip three bits of B_(a_m - 1) in rows q, q + 64, ..., q + 576. Queue q takes
-the two groups of rank 0 and 1, and of the other flips only those of closing
-rank below cs_free are stored.
+yet output. After a decrease of W a closed block can wait several epochs for
+its output, and its entries lower cs_free in the closing slots until then. A
+pattern that overflows the store is the one of 16 lanes that each flip two
+bits of B_(a_m - 1) in rows q, q + 64, ..., q + 448. Queue q takes the two
+groups of rank 0 and 1, and of the other flips only those of closing rank
+below cs_free are stored. Because the closing rank also counts the accepted
+closing flips, a flip can be lost while entries are free. When each of the 16
+lanes flips rows 0, 64 and 128 of one backward queue, the group of row 128 is
+refused by the port limit, its flips have closing ranks 2, 5, ..., 47, and only
+those of lanes 0 to 4 are stored.
 
 Queue budget
 ~~~~~~~~~~~~
@@ -761,7 +770,8 @@ the epoch and never on when the block is output.
 
 In epoch m every stored set t below a_m retires. The scanner takes one set per
 cycle in ascending order, starting at E_m + 52, after slot 0's commits. It
-computes the OR and the count of the set's 640 nonzero bits, writes them as
+computes the OR and the count of the set's 640 nonzero bits (for set a_m - 1
+with the rows of the closing store, see Closing flips), writes them as
 the flag and the uncorrectable count of block t into the block table (7
 entries in ``acf_window_mem``, block t in entry t mod 7), and frees the memory
 at the end of the cycle. Set t retires in c(t), the epoch that closes B_t. At
@@ -816,7 +826,7 @@ output and never counted.
 A few further rules hold at the edges of these cases. A W outside 2..6 is
 taken as the nearest limit when the core takes it. While idle, the core starts
 only on a generator write of pair 0 with ``rx_srst`` low, and other writes
-are ignored. A flush cycle has no effect of its own: no lane is accepted or
+are ignored. A flush cycle has no effect of its own: no flip is accepted, stored or
 deferred, no write lands (an own write-back held from the cycle before is
 lost with its memory), a generator write in it is dropped and a retire scan
 in it gives no result. ``core_ctl_deferred`` is 0 in the cycle after a flush,
@@ -859,8 +869,9 @@ Closing store
 ~~~~~~~~~~~~~
 
 The closing store holds the stored closing flips in ``CS_DEPTH`` entries of
-flip-flops. An entry holds a valid bit, the block slot, the row pair k and the
-bit of the row pair, 640 (p mod 2) + r for the flip at row p and column r. In
+flip-flops. An entry holds a valid bit, the block slot, the row p, the row pair
+k and the bit of the row pair, 640 (p mod 2) + r for the flip at row p and
+column r. In
 acceptance cycle u the update path presents the closing flips of closing rank
 0 to ``CS_DEPTH`` - 1 with their stored flags, and the stored flip of closing
 rank n is written at the end of u into the free entry that has n free entries
@@ -869,10 +880,15 @@ share one.
 
 An entry is freed at the end of the read cycle R of its row pair, in which the
 output merge applies it, whether the row pair is the first or the second of
-the cycle. A flush frees every entry. A stored flip of epoch m is written by
+the cycle. A flush and ``rst_n`` free every entry, and a flush cycle writes
+none, because it accepts and stores no flip. A stored flip of epoch m is written by
 the end of E_m + 47, and its block is read from N = E_m + 48 on, so every
 stored flip is in place for the read of its row pair. Every block is output
 once, so every entry is freed exactly once.
+
+In E_m + 48, before any row pair of B_(a_m - 1) is read, the store registers a
+640-bit mask with a one for every row of the last block closed in E_m + 47 that
+holds an entry. The retire scan ORs the mask into the nonzero bits of that set.
 
 Output merge
 ~~~~~~~~~~~~
@@ -1030,7 +1046,11 @@ acceptance cycles of its slot. Each flip-map bank has a checker
 (``acf_fm_bank_chk``) that holds a reference queue of addresses and the XOR of
 every mask accepted for each word, which it clears with the word's tag. It asserts the port order, the occupancy,
 the tail and that every output read returns that XOR, and SymbiYosys proves
-the same for any one word of a bank. At the top level a further checker (``acf_rx_timing_chk``)
+the same for any one word of a bank. The window memory checker also holds a
+reference copy of the closing store, and it asserts the free count and the
+bits that the store gives every read. ``acf_syn_inv_chk`` takes the stored
+flips of each acceptance cycle and applies them to its copy of the blocks,
+with their crossing terms left pending as invariant 1 states. At the top level a further checker (``acf_rx_timing_chk``)
 rebuilds the schedule from the generator writes, ``ctl_core_w`` and RX_SRST
 alone, and asserts in every cycle that each slot issues, is accepted and
 drains on time, that the window outputs the planned row pair, and that
@@ -1043,8 +1063,9 @@ decoding-core testbench and in every top-level test.
    that is not yet freed, and for every codeword r, the stored word equals the
    syndrome of codeword r of set t computed from the corrected blocks. A
    corrected block is the received block XOR its flips as the output merge
-   forms them (tagged word, in-flight mask, queued mask, closing store). The
-   primer block is the received block XOR the primer flips applied so far. In
+   forms them (tagged word, in-flight mask, queued mask) and its stored flips,
+   also those whose entries have been freed.
+   The primer block is the received block XOR the primer flips applied so far. In
    set a_m - 1 the stored word of codeword p also holds the crossing terms of
    the stored flips in row p.
 2. **Every accepted flip updates both codewords exactly once.** An entry
@@ -1120,18 +1141,20 @@ the checker to catch a broken invariant even when the output still matches.
        syndrome-queue port limit, a full syndrome queue and a flip-map queue
        filled by closing groups. They are stored, every bit is corrected, and
        the uncorrectable count of each block matches the model. A case with
-       16 lanes that each flip three bits in rows of one backward queue fills
-       the store, and exactly the flips of closing rank cs_free and above are
-       lost and counted as deferred lanes.
+       16 lanes that each flip two bits in eight rows of one backward queue
+       fills the store, and exactly the flips of closing rank cs_free and
+       above are lost and counted as deferred lanes.
    * - Closing flips under queue pressure
      - Random errors at 1e-3 and at 4e-3 at every W. Every block also gets
        eight clusters of two rows of one backward syndrome queue, with four
        errors each in one issue cycle, and four trains into one flip-map bank,
        with a forward word every other issue cycle and a row with four errors
-       every third. No closing flip is lost. At W = 2 some closing flip is
-       stored. The model checks in every run that a closing flip is lost only
-       in a cycle whose closing flips and held entries exceed ``CS_DEPTH``,
-       and the numbers of stored and lost closing flips are reported.
+       every third, and a further run at 4e-3 puts four stalled rows of one
+       backward queue into one issue cycle. The model checks in every run that
+       a closing flip is lost only in a cycle whose closing flips and held
+       entries exceed ``CS_DEPTH``, and it reports the stored and lost closing
+       flips. With the seeds of the test list no closing flip is lost and at
+       W = 2 some closing flip is stored.
    * - Column patterns
      - Line errors every 1,280 bits (ERR_GAP = 1280), which put an error at
        column 639 of every odd row, and a column burst of 16 rows within one

@@ -457,7 +457,12 @@ recurrence.
 
 ``m_client_tuser`` is high on every word of a frame whose codeword set still
 held a nonzero syndrome after its last decode. The uncorrectable count of the
-frame is the number of such codewords. It goes to the counter and to BEI when
+frame is the number of such codewords. A row of the frame that took a flip
+from the closing store (architecture document, section Closing flips) is
+always counted, even when the flip corrected its last error, because the
+store does not update the row's syndrome. A corrected frame can therefore be
+marked and counted, but a store flip that was a miscorrection is never left
+unmarked. It goes to the counter and to BEI when
 the frame finishes output, and RX_FRAMES counts the frame at the same time. A
 frame cut short by loss of frame or RX_SRST is not counted.
 The BEI field of a received frame is taken when its row pair 0 is output. BEI_ACC adds
