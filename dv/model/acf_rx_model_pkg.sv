@@ -716,6 +716,7 @@ package acf_rx_model_pkg;
     store_entry_t store_new[$];
     line_t stored_bits[RAW_RING][WORDS_PER_FRAME];
     syndrome_t stored_cross[CW_PER_SET];
+    bit stored_row[CW_PER_SET];
     int stored_cross_set;
     int max_store_occ;
 
@@ -874,7 +875,10 @@ package acf_rx_model_pkg;
 
     function void clear_stored_cross();
       stored_cross_set = NO_SET;
-      for (int r = 0; r < CW_PER_SET; r++) stored_cross[r] = '0;
+      for (int r = 0; r < CW_PER_SET; r++) begin
+        stored_cross[r] = '0;
+        stored_row[r] = 0;
+      end
     endfunction
 
     function longint epoch_cycle(int m);
@@ -1475,7 +1479,8 @@ package acf_rx_model_pkg;
         count = 0;
         if (owner[index] != retiring)
           fail($sformatf("scan of set %0d, memory holds %0d", retiring, owner[index]));
-        for (int r = 0; r < CW_PER_SET; r++) if (memory[index][r] != '0) count++;
+        for (int r = 0; r < CW_PER_SET; r++)
+        if (memory[index][r] != '0 || (retiring == stored_cross_set && stored_row[r])) count++;
         table_flag[retiring]  = count != 0;
         table_count[retiring] = count;
         table_scan[retiring]  = now;
@@ -1723,6 +1728,7 @@ package acf_rx_model_pkg;
             stored_cross_set = flip_block[f];
           end
           stored_cross[x] ^= pos_syn[ROW_W+y];
+          stored_row[x] = 1;
           continue;
         end
         if (!acceptance.flips[f].accepted) continue;
