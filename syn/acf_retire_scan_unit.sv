@@ -10,21 +10,29 @@ module acf_retire_scan_unit
     input  logic                                        sched_core_flush,
     input  set_event_t                                  retire_event,
     input  logic         [SET_MEMS-1:0][CW_PER_SET-1:0] nonzero,
+    input  logic         [CW_PER_SET-1:0]               cs_rows,
+    input  set_event_t                                  cs_set,
     output logic         [SET_MEMS-1:0]                 retire_mem_free,
     output scan_result_t                                upd_window_scan
 );
 
   set_event_t sched_upd_retire;
   logic [SET_MEMS-1:0][CW_PER_SET-1:0] mem_nonzero;
+  logic [CW_PER_SET-1:0] window_upd_cs_rows;
+  set_event_t window_upd_cs_set;
 
   // Register the inputs that the scheduler and the set memories drive
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_upd_retire <= '0;
-      mem_nonzero      <= '0;
+      sched_upd_retire   <= '0;
+      mem_nonzero        <= '0;
+      window_upd_cs_rows <= '0;
+      window_upd_cs_set  <= '0;
     end else begin
-      sched_upd_retire <= retire_event;
-      mem_nonzero      <= nonzero;
+      sched_upd_retire   <= retire_event;
+      mem_nonzero        <= nonzero;
+      window_upd_cs_rows <= cs_rows;
+      window_upd_cs_set  <= cs_set;
     end
   end
 
@@ -34,6 +42,8 @@ module acf_retire_scan_unit
       .sched_core_flush(sched_core_flush),
       .sched_upd_retire(sched_upd_retire),
       .mem_nonzero     (mem_nonzero),
+      .window_upd_cs_rows(window_upd_cs_rows),
+      .window_upd_cs_set(window_upd_cs_set),
       .retire_mem_free (retire_mem_free),
       .upd_window_scan (upd_window_scan)
   );

@@ -24,6 +24,7 @@ module acf_dec_core_cov
     input logic                                                 accept_valid,
     input logic            [          REQS-1:0]                 accept_flip,
     input logic            [         LANES-1:0]                 accept_deferred,
+    input logic            [          REQS-1:0]                 accept_stored,
     input flip_group_t     [          REQS-1:0]                 group_rank_flip_q1,
     input flip_rank_t      [          REQS-1:0]                 rank_accept_flip_q2,
     input logic            [    SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
@@ -61,10 +62,22 @@ module acf_dec_core_cov
   int   since_catchup_q;
   int   dropped_frames_q;
   logic catchup_recent;
+  logic closing_lost;
 
   function automatic int syn_free(int queue);
     return SYN_Q_DEPTH - int'(syn_queue_occ[queue]) + int'(syn_queue_occ[queue] != '0);
   endfunction
+
+  // A closing flip neither accepted nor stored
+  always_comb begin
+    closing_lost = 1'b0;
+    for (int index = 0; index < REQS; index++) begin
+      if (accept_valid && rank_accept_flip_q2[index].closing && !accept_flip[index]
+          && !accept_stored[index]) begin
+        closing_lost = 1'b1;
+      end
+    end
+  end
 
   // Carry the found flips of each lane to the acceptance cycle
   always_ff @(posedge clk) begin
@@ -300,6 +313,12 @@ module acf_dec_core_cov
 
   c_slot0_deferred_backward :
   cover property (@(posedge clk) disable iff (!rst_n) slot0_deferred_backward);
+
+  c_closing_stored :
+  cover property (@(posedge clk) disable iff (!rst_n) accept_valid && accept_stored != '0);
+
+  c_closing_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) closing_lost);
 
   c_dropped_flip :
   cover property (@(posedge clk) disable iff (!rst_n) dropped_flip);

@@ -19,6 +19,7 @@ module acf_syn_inv_chk
     input logic accept_valid,
     input logic [ISSUE_IDX_W-1:0] accept_issue,
     input logic [REQS-1:0] accept_flip,
+    input logic [REQS-1:0] accept_stored,
     input flip_rank_t [REQS-1:0] rank_accept_flip_q2,
     input own_write_t [LANES-1:0] accept_own,
     input syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port,
@@ -45,6 +46,7 @@ module acf_syn_inv_chk
   // Own copy of the corrected blocks and of the syndromes they imply
   row_t block_row[RING][ROW_W];
   syn_t expected[RING][CW_PER_SET];
+  syn_t pending[RING][CW_PER_SET];
   int expected_set[RING];
   syn_t position_term[CW_LEN];
 
@@ -87,6 +89,7 @@ module acf_syn_inv_chk
   longint words_compared;
   int recomputed;
   longint flips_applied;
+  longint flips_stored;
   longint own_landed;
   longint primer_applied;
   longint pairs_compared;
@@ -159,7 +162,10 @@ module acf_syn_inv_chk
   // Open block u and the set that takes its columns
   function automatic void start_block(int u);
     for (int x = 0; x < ROW_W; x++) block_row[u%RING][x] = '0;
-    for (int r = 0; r < CW_PER_SET; r++) expected[(u+1)%RING][r] = '0;
+    for (int r = 0; r < CW_PER_SET; r++) begin
+      expected[(u+1)%RING][r] = '0;
+      pending[(u+1)%RING][r]  = '0;
+    end
     expected_set[(u+1)%RING] = u + 1;
   endfunction
 
@@ -270,7 +276,7 @@ module acf_syn_inv_chk
         mem = checked_mem[pick(checked_mem.size())];
         t = held_set[mem];
         r = pick(CW_PER_SET);
-        value = codeword_syndrome(t, r);
+        value = codeword_syndrome(t, r) ^ pending[t%RING][r];
         recomputed++;
         if (value != expected[t%RING][r] || value != stored(mem, r)) begin
           recompute_ok = 1'b0;
@@ -351,8 +357,9 @@ module acf_syn_inv_chk
         index  = lane * MAX_FLIPS + slot;
         p      = int'(result.pos[slot]);
         primer = rank_accept_flip_q2[index].primer;
-        if (!(accept_flip[index] || primer)) continue;
-        if (slot >= int'(result.count) || (primer && accept_flip[index])) begin
+        if (!(accept_flip[index] || primer || accept_stored[index])) continue;
+        if (slot >= int'(result.count) || (primer && accept_flip[index])
+            || (accept_stored[index] && (accept_flip[index] || primer))) begin
           flip_ok = 1'b0;
           note($sformatf("lane %0d flip %0d taken but not found by the lane", lane, slot));
           continue;
@@ -364,9 +371,20 @@ module acf_syn_inv_chk
         end
         own_used   = 1'b1;
         own_wanted = own_wanted ^ position_term[p];
+        if (accept_stored[index] && p >= ROW_W) begin
+          flip_ok = 1'b0;
+          note($sformatf("lane %0d stored a forward flip at position %0d", lane, p));
+          continue;
+        end
         if (p < ROW_W) toggle(s - 1, p, r);
         else toggle(s, r, p - ROW_W);
-        if (primer) begin
+
+        // A stored flip leaves its crossing codeword as it was
+        if (accept_stored[index]) begin
+          expected[(s-1)%RING][p] = expected[(s-1)%RING][p] ^ position_term[ROW_W+r];
+          pending[(s-1)%RING][p] = pending[(s-1)%RING][p] ^ position_term[ROW_W+r];
+          flips_stored++;
+        end else if (primer) begin
           primer_applied++;
         end else begin
           flips_applied++;
@@ -449,6 +467,7 @@ module acf_syn_inv_chk
     words_compared = 0;
     recomputed = 0;
     flips_applied = 0;
+    flips_stored = 0;
     own_landed = 0;
     primer_applied = 0;
     pairs_compared = 0;
@@ -645,12 +664,13 @@ module acf_syn_inv_chk
 
   final
     $display(
-        "acf_syn_inv_chk: %0d slot checks, %0d stored words, %0d retiring sets and %0d recomputed codewords compared, %0d flips and %0d primer flips applied, %0d own write-backs landed, %0d output row pairs compared",
+        "acf_syn_inv_chk: %0d slot checks, %0d stored words, %0d retiring sets and %0d recomputed codewords compared, %0d flips, %0d stored closing flips and %0d primer flips applied, %0d own write-backs landed, %0d output row pairs compared",
         slot_checks,
         words_compared,
         retired_checked,
         recomputed,
         flips_applied,
+        flips_stored,
         primer_applied,
         own_landed,
         pairs_compared

@@ -21,6 +21,9 @@ module acf_upd_path_chk
     input flip_rank_t      [        REQS-1:0]                   rank_accept_flip_q2,
     input logic            [        REQS-1:0]                   accept_flip,
     input logic            [       LANES-1:0]                   accept_deferred,
+    input logic            [        REQS-1:0]                   accept_stored,
+    input cs_port_t        [    CS_DEPTH-1:0]                   upd_window_cs_port,
+    input logic            [  CS_COUNT_W-1:0]                   window_upd_cs_free,
     input own_write_t      [       LANES-1:0]                   accept_own,
     input syn_port_t       [  SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0] accept_syn_port,
     input fm_port_t        [    FM_BANKS-1:0][  FM_NEW_MAX-1:0] upd_window_fm_port,
@@ -237,11 +240,13 @@ module acf_upd_path_chk
       for (int slot = 0; slot < MAX_FLIPS; slot++) begin
         int unsigned index;
         index = lane * MAX_FLIPS + slot;
-        if (accept_valid && (accept_flip[index] || rank_accept_flip_q2[index].primer)) begin
+        if (accept_valid && (accept_flip[index] || rank_accept_flip_q2[index].primer
+            || accept_stored[index])) begin
           used = 1'b1;
           delta = delta ^ rank_accept_flip_q2[index].own_term;
         end
-        if (accept_valid && rank_accept_flip_q2[index].eligible && !accept_flip[index]) begin
+        if (accept_valid && rank_accept_flip_q2[index].eligible && !accept_flip[index]
+            && !accept_stored[index]) begin
           deferred = 1'b1;
         end
         if (accept_flip[index] && !(accept_valid && rank_accept_flip_q2[index].eligible)) begin
@@ -311,6 +316,35 @@ module acf_upd_path_chk
 
   a_deferred_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) deferred_ok);
+
+  // Closing flips are stored only when not accepted and their rank has a free entry
+  logic store_ok;
+  always_comb begin
+    int stored_count;
+    int port_count;
+    store_ok = 1'b1;
+    stored_count = 0;
+    port_count = 0;
+    for (int index = 0; index < REQS; index++) begin
+      logic wanted;
+      wanted = accept_valid && rank_accept_flip_q2[index].eligible
+          && rank_accept_flip_q2[index].closing && !rank_accept_flip_q2[index].forward
+          && !accept_flip[index] && int'(rank_accept_flip_q2[index].crank)
+          < int'(window_upd_cs_free);
+      if (accept_stored[index] != wanted) store_ok = 1'b0;
+      if (accept_stored[index]) stored_count++;
+    end
+    for (int rank = 0; rank < CS_DEPTH; rank++) begin
+      if (upd_window_cs_port[rank].valid) begin
+        port_count++;
+        if (rank >= int'(window_upd_cs_free)) store_ok = 1'b0;
+      end
+    end
+    if (stored_count != port_count) store_ok = 1'b0;
+  end
+
+  a_closing_store :
+  assert property (@(posedge clk) disable iff (!rst_n) store_ok);
 
   a_deferred_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -387,6 +421,9 @@ bind acf_upd_path acf_upd_path_chk u_upd_path_chk (
     .rank_accept_flip_q2(rank_accept_flip_q2),
     .accept_flip        (accept_flip),
     .accept_deferred    (accept_deferred),
+    .accept_stored      (accept_stored),
+    .upd_window_cs_port (upd_window_cs_port),
+    .window_upd_cs_free (window_upd_cs_free),
     .accept_own         (accept_own),
     .accept_syn_port    (accept_syn_port),
     .upd_window_fm_port (upd_window_fm_port),

@@ -23,6 +23,9 @@ module acf_window_mem_chk
     input rx_word_t window_deframer_word,
     input rx_word_t window_deframer_next_word,
     input out_read_t read_q,
+    input cs_port_t [CS_DEPTH-1:0] upd_window_cs_port,
+    input logic [CS_COUNT_W-1:0] window_upd_cs_free,
+    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [FM_BANKS-1:0] map_inflight,
     input logic [FM_BANKS-1:0] map_ram_en,
@@ -80,6 +83,12 @@ module acf_window_mem_chk
   mask_t expect_flips   [PAIR_SLOTS] [FM_SEGMENTS];
   int    expect_pair    [PAIR_SLOTS];
 
+  // Closing store entries and the bits the last read should take from them
+  cs_port_t store_model[$];
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] expect_store;
+  bit expect_store_valid;
+  int cover_stored;
+
   // Output reads that needed forwarding, for the testbench to require
   int    cover_words;
   int    cover_queued;
@@ -115,7 +124,54 @@ module acf_window_mem_chk
         foreach (model_word[bank][word]) model_word[bank][word] = '0;
       end
       expect_valid = '{default: 1'b0};
+      store_model.delete();
+      expect_store_valid = 1'b0;
+      cover_stored = 0;
     end else begin
+      // Compare the store's bits of the last read, then its free count
+      if (expect_store_valid) begin
+        a_store_flips :
+        assert (store_flips_q1 == expect_store)
+        else $error("closing store bits of the last read differ from its entries");
+      end
+      expect_store_valid = 1'b0;
+      a_store_free :
+      assert (int'(window_upd_cs_free) == CS_DEPTH - store_model.size())
+      else
+        $error("closing store shows %0d free entries, %0d expected", window_upd_cs_free,
+               CS_DEPTH - store_model.size());
+
+      // Take the entries of the row pairs read, each once
+      if (read_q.valid) begin
+        for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
+          for (int segment = 0; segment < FM_SEGMENTS; segment++) expect_store[slot][segment] = '0;
+          if (slot == 0 || read_q.second.valid) begin
+            int pair;
+            int addr;
+            pair = int'(read_q.first.pair) + slot;
+            addr = int'(read_q.block_slot) * FM_WORDS_PER_BLOCK + pair / FM_ROWS;
+            for (int e = store_model.size() - 1; e >= 0; e--) begin
+              if (int'(store_model[e].addr) == addr && int'(store_model[e].row) == pair % FM_ROWS)
+              begin
+                int segment;
+                segment = (int'(store_model[e].col) - pair % FM_COLS + FM_COLS) % FM_COLS;
+                expect_store[slot][segment][store_model[e].bit_index] ^= 1'b1;
+                store_model.delete(e);
+                cover_stored++;
+              end
+            end
+          end
+        end
+        expect_store_valid = !sched_core_flush;
+      end
+      if (sched_core_flush) store_model.delete();
+      else
+        for (int rank = 0; rank < CS_DEPTH; rank++)
+          if (upd_window_cs_port[rank].valid) store_model.push_back(upd_window_cs_port[rank]);
+      a_store_depth :
+      assert (store_model.size() <= CS_DEPTH)
+      else $error("closing store would hold %0d entries", store_model.size());
+
       // Compare the merged flips of the last read with the model words
       for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
         if (expect_valid[slot]) begin

@@ -30,8 +30,8 @@ declare -A unit_list=(
     rtl/core/acf_syn_queue.sv rtl/core/acf_set_write.sv rtl/core/acf_retire_scan.sv
     rtl/core/acf_upd_path.sv"
   [window_mem]="rtl/core/acf_delay_line.sv rtl/core/acf_fm_bank.sv rtl/core/acf_flip_map.sv
-    rtl/core/acf_block_table.sv rtl/core/acf_out_seq.sv rtl/core/acf_out_merge.sv
-    rtl/core/acf_window_mem.sv"
+    rtl/core/acf_block_table.sv rtl/core/acf_out_seq.sv rtl/core/acf_close_store.sv
+    rtl/core/acf_out_merge.sv rtl/core/acf_window_mem.sv"
 )
 core_tests="dec_core_ratio_1e-3_w2|dec_core_ratio_2e-3_w4|dec_core_burst_640_w6|dec_core_relock|dec_core_wseq_6-2"
 declare -A unit_test=(

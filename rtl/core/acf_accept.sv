@@ -13,11 +13,15 @@ module acf_accept
     input  fm_group_t       [   FM_BANKS-1:0][ FM_NEW_MAX-1:0]       rank_accept_fm_q2,
     input  logic            [ SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0]     syn_queue_occ,
     input  fm_queue_state_t [   FM_BANKS-1:0]                        window_upd_fm_state,
+    input  cs_cand_t        [   CS_DEPTH-1:0]                        rank_accept_cs_q2,
+    input  logic            [ CS_COUNT_W-1:0]                        window_upd_cs_free,
     output logic            [       REQS-1:0]                        accept_flip,
     output logic            [      LANES-1:0]                        accept_deferred,
     output own_write_t      [      LANES-1:0]                        accept_own,
     output syn_port_t       [ SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]       accept_syn_port,
-    output fm_port_t        [   FM_BANKS-1:0][ FM_NEW_MAX-1:0]       upd_window_fm_port
+    output fm_port_t        [   FM_BANKS-1:0][ FM_NEW_MAX-1:0]       upd_window_fm_port,
+    output logic            [       REQS-1:0]                        accept_stored,
+    output cs_port_t        [   CS_DEPTH-1:0]                        upd_window_cs_port
 );
 
   logic valid;
@@ -95,7 +99,21 @@ module acf_accept
     end
   end
 
-  // Write back the accepted and primer flips into the own syndrome
+  // Keep the closing flips that were not accepted when the store has room for their rank
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      accept_stored[index] = valid && rank_accept_flip_q2[index].closing && !accept_flip[index]
+          && rank_accept_flip_q2[index].crank < window_upd_cs_free;
+    end
+    for (int rank = 0; rank < CS_DEPTH; rank++) begin
+      upd_window_cs_port[rank] = rank_accept_cs_q2[rank].entry;
+      upd_window_cs_port[rank].valid = valid && rank_accept_cs_q2[rank].valid
+          && !accept_flip[rank_accept_cs_q2[rank].index]
+          && CS_COUNT_W'(rank) < window_upd_cs_free;
+    end
+  end
+
+  // Write back the accepted, stored and primer flips into the own syndrome
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       accept_own[lane] = '0;
@@ -103,11 +121,13 @@ module acf_accept
       for (int slot = 0; slot < MAX_FLIPS; slot++) begin
         int unsigned index;
         index = lane * MAX_FLIPS + slot;
-        if (valid && (rank_accept_flip_q2[index].primer || accept_flip[index])) begin
+        if (valid && (rank_accept_flip_q2[index].primer || accept_flip[index]
+            || accept_stored[index])) begin
           accept_own[lane].valid = 1'b1;
           accept_own[lane].delta = accept_own[lane].delta ^ rank_accept_flip_q2[index].own_term;
         end
-        if (valid && rank_accept_flip_q2[index].eligible && !accept_flip[index]) begin
+        if (valid && rank_accept_flip_q2[index].eligible && !accept_flip[index]
+            && !accept_stored[index]) begin
           accept_deferred[lane] = 1'b1;
         end
       end

@@ -18,7 +18,8 @@ module acf_accept_rank
     output flip_rank_t  [       REQS-1:0]                           rank_accept_flip_q2,
     output syn_group_t  [ SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0]         rank_accept_syn_q2,
     output syn_t        [ SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0]         rank_accept_value_q2,
-    output fm_group_t   [   FM_BANKS-1:0][  FM_NEW_MAX-1:0]         rank_accept_fm_q2
+    output fm_group_t   [   FM_BANKS-1:0][  FM_NEW_MAX-1:0]         rank_accept_fm_q2,
+    output cs_cand_t    [   CS_DEPTH-1:0]                           rank_accept_cs_q2
 );
 
   typedef logic [REQS:0] hit_t;
@@ -48,6 +49,9 @@ module acf_accept_rank
   syn_t [REQS-1:0] flip_value;
   logic [REQS-1:0][FM_ADDR_W-1:0] flip_fm_addr;
   logic [REQS-1:0] flip_odd_row;
+  logic [REQS-1:0] closing;
+  logic [REQS-1:0][CS_COUNT_W-1:0] crank;
+  cs_cand_t [CS_DEPTH-1:0] cs_cand;
 
   // Add two counts that saturate at RANK_OVER
   function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] left,
@@ -153,6 +157,42 @@ module acf_accept_rank
     end
   end
 
+  // Rank the closing flips by lane, then by position within a lane
+  always_comb begin
+    for (int index = 0; index < REQS; index++) begin
+      closing[index] = group_rank_closing_q1 && flip[index].eligible && flip[index].backward;
+    end
+    for (int index = 0; index < REQS; index++) begin
+      logic [CS_COUNT_W:0] count;
+      count = '0;
+      for (int other = 0; other < REQS; other++) begin
+        count = count + (CS_COUNT_W + 1)'(other != index && closing[other] && ahead[index][other]);
+      end
+      crank[index] = (count > (CS_COUNT_W + 1)'(CS_DEPTH)) ? CS_COUNT_W'(CS_DEPTH)
+          : count[CS_COUNT_W-1:0];
+    end
+  end
+
+  // List the closing flips of the ranks the store can take
+  always_comb begin
+    for (int rank = 0; rank < CS_DEPTH; rank++) begin
+      cs_cand[rank] = '0;
+      for (int index = 0; index < REQS; index++) begin
+        if (closing[index] && crank[index] == CS_COUNT_W'(rank)) begin
+          cs_cand[rank].valid           = 1'b1;
+          cs_cand[rank].index           = FLIP_IDX_W'(index);
+          cs_cand[rank].entry.valid     = 1'b1;
+          cs_cand[rank].entry.addr      = flip[index].fm_addr;
+          cs_cand[rank].entry.row       = flip[index].fm_row;
+          cs_cand[rank].entry.col       = flip[index].fm_col;
+          cs_cand[rank].entry.bit_index = flip[index].fm_bit | FM_SEG_BIT_W'(flip_lane(index));
+          cs_cand[rank].entry.block_row = {flip[index].syn_word,
+                                           flip[index].syn_queue[SET_BANK_IDX_W-1:0]};
+        end
+      end
+    end
+  end
+
   // Give every flip the ranks of its groups
   always_comb begin
     for (int index = 0; index < REQS; index++) begin
@@ -172,6 +212,8 @@ module acf_accept_rank
       flip_rank[index].fm_rank   = fm_rank[index];
       flip_rank[index].fm_col    = flip[index].fm_col;
       flip_rank[index].fm_bit    = flip[index].fm_bit;
+      flip_rank[index].closing   = closing[index];
+      flip_rank[index].crank     = crank[index];
       flip_rank[index].own_term  = flip[index].own_term;
     end
   end
@@ -274,6 +316,7 @@ module acf_accept_rank
       rank_accept_syn_q2   <= syn_group;
       rank_accept_value_q2 <= syn_value;
       rank_accept_fm_q2    <= fm_group_kept;
+      rank_accept_cs_q2    <= cs_cand;
     end
   end
 

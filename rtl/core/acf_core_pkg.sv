@@ -154,6 +154,7 @@ package acf_core_pkg;
     logic [FM_ROW_W-1:0]     row;
     logic [FM_COL_W-1:0]     col;
     logic [FM_SEG_BIT_W-1:0] bit_index;
+    logic [CW_IDX_W-1:0]     block_row;
   } cs_port_t;
 
   // Flip-map queue state seen by the acceptance cycle

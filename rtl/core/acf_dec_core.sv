@@ -32,6 +32,10 @@ module acf_dec_core
   scan_result_t                                    upd_window_scan;
   fm_port_t        [ FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port;
   fm_queue_state_t [ FM_BANKS-1:0]                 window_upd_fm_state;
+  cs_port_t        [ CS_DEPTH-1:0]                 upd_window_cs_port;
+  logic            [CS_COUNT_W-1:0]                window_upd_cs_free;
+  logic            [CW_PER_SET-1:0]                window_upd_cs_rows;
+  set_event_t                                      window_upd_cs_set;
   logic                                            sched_rst_n;
   logic                                            upd_rst_n;
 
@@ -75,6 +79,10 @@ module acf_dec_core
       .sched_upd_retire   (sched_upd_retire),
       .window_upd_fm_state(window_upd_fm_state),
       .upd_window_fm_port (upd_window_fm_port),
+      .window_upd_cs_free (window_upd_cs_free),
+      .upd_window_cs_port (upd_window_cs_port),
+      .window_upd_cs_rows (window_upd_cs_rows),
+      .window_upd_cs_set  (window_upd_cs_set),
       .upd_window_scan    (upd_window_scan),
       .core_ctl_deferred  (core_ctl_deferred)
   );
@@ -92,6 +100,10 @@ module acf_dec_core
       .upd_window_fm_port       (upd_window_fm_port),
       .upd_window_scan          (upd_window_scan),
       .window_upd_fm_state      (window_upd_fm_state),
+      .upd_window_cs_port       (upd_window_cs_port),
+      .window_upd_cs_free       (window_upd_cs_free),
+      .window_upd_cs_rows       (window_upd_cs_rows),
+      .window_upd_cs_set        (window_upd_cs_set),
       .window_deframer_word     (window_deframer_word),
       .window_deframer_next_word(window_deframer_next_word),
       .window_ctl_corr_ones     (window_ctl_corr_ones),

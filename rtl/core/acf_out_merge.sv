@@ -17,6 +17,7 @@ module acf_out_merge
     input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0] map_tag_q1,
     input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
     input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word,
+    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1,
     output logic [SET_SEL_W-1:0] merge_table_slot,
     input block_info_t table_read_info,
     output rx_word_t window_deframer_word,
@@ -114,7 +115,7 @@ module acf_out_merge
       for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
         flips[slot][segment*FM_SEG_W+:FM_SEG_W] =
             (map_tag_q1[slot][segment] ? map_ram_word[slot][segment] : '0)
-            ^ map_forward_q1[slot][segment];
+            ^ (map_forward_q1[slot][segment] ^ store_flips_q1[slot][segment]);
       end
     end
   end

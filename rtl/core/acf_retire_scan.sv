@@ -10,11 +10,14 @@ module acf_retire_scan
     input  logic                                        sched_core_flush,
     input  set_event_t                                  sched_upd_retire,
     input  logic         [SET_MEMS-1:0][CW_PER_SET-1:0] mem_nonzero,
+    input  logic         [CW_PER_SET-1:0]               window_upd_cs_rows,
+    input  set_event_t                                  window_upd_cs_set,
     output logic         [SET_MEMS-1:0]                 retire_mem_free,
     output scan_result_t                                upd_window_scan
 );
 
   logic [CW_PER_SET-1:0] scanned;
+  logic [CW_PER_SET-1:0] counted;
   logic [SCAN_COUNT_W-1:0] nonzero_count;
   scan_result_t scan_next;
 
@@ -30,12 +33,21 @@ module acf_retire_scan
     end
   end
 
+  // Count a row of the closing block with a stored flip as uncorrectable, since its crossing
+  // codeword never took the flip's term
+  always_comb begin
+    counted = scanned;
+    if (window_upd_cs_set.valid && window_upd_cs_set.index == sched_upd_retire.index) begin
+      counted = scanned | window_upd_cs_rows;
+    end
+  end
+
   // Count the uncorrectable codewords, one bank row at a time
   always_comb begin
     logic [SET_BANK_WORDS-1:0][6:0] row_count;
     logic [SET_BANK_WORDS/2-1:0][SCAN_COUNT_W-1:0] pair_count;
     for (int word = 0; word < SET_BANK_WORDS; word++) begin
-      row_count[word] = count_ones_64(scanned[word*SET_BANKS+:SET_BANKS]);
+      row_count[word] = count_ones_64(counted[word*SET_BANKS+:SET_BANKS]);
     end
     for (int pair = 0; pair < SET_BANK_WORDS / 2; pair++) begin
       pair_count[pair] = SCAN_COUNT_W'(row_count[2*pair]) + SCAN_COUNT_W'(row_count[2*pair+1]);
@@ -48,7 +60,7 @@ module acf_retire_scan
     scan_next       = '0;
     scan_next.valid = sched_upd_retire.valid && !sched_core_flush;
     scan_next.entry = sched_upd_retire.index;
-    scan_next.flag  = (scanned != '0);
+    scan_next.flag  = (counted != '0);
     scan_next.count = nonzero_count;
   end
 

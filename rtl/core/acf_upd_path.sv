@@ -17,6 +17,10 @@ module acf_upd_path
     input  set_event_t                                     sched_upd_retire,
     input  fm_queue_state_t [  FM_BANKS-1:0]                window_upd_fm_state,
     output fm_port_t        [  FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
+    input  logic           [CS_COUNT_W-1:0]                window_upd_cs_free,
+    output cs_port_t        [  CS_DEPTH-1:0]                upd_window_cs_port,
+    input  logic           [CW_PER_SET-1:0]                window_upd_cs_rows,
+    input  set_event_t                                     window_upd_cs_set,
     output scan_result_t                                   upd_window_scan,
     output logic           [DEFERRED_W-1:0]                core_ctl_deferred
 );
@@ -78,6 +82,7 @@ module acf_upd_path
   syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_syn_q2;
   syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_value_q2;
   fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] rank_accept_fm_q2;
+  cs_cand_t [CS_DEPTH-1:0] rank_accept_cs_q2;
 
   logic accept_valid;
   logic [ISSUE_IDX_W-1:0] accept_issue;
@@ -85,6 +90,7 @@ module acf_upd_path
   // Per-flip result for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [REQS-1:0] accept_flip;
+  logic [REQS-1:0] accept_stored;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0] accept_deferred;
   own_write_t [LANES-1:0] accept_own;
@@ -236,7 +242,8 @@ module acf_upd_path
       .rank_accept_flip_q2        (rank_accept_flip_q2),
       .rank_accept_syn_q2         (rank_accept_syn_q2),
       .rank_accept_value_q2       (rank_accept_value_q2),
-      .rank_accept_fm_q2          (rank_accept_fm_q2)
+      .rank_accept_fm_q2          (rank_accept_fm_q2),
+      .rank_accept_cs_q2          (rank_accept_cs_q2)
   );
 
   assign accept_valid = rank_accept_valid_q2 && !sched_core_flush;
@@ -252,11 +259,15 @@ module acf_upd_path
       .rank_accept_fm_q2   (rank_accept_fm_q2),
       .syn_queue_occ       (syn_queue_occ),
       .window_upd_fm_state (window_upd_fm_state),
+      .rank_accept_cs_q2   (rank_accept_cs_q2),
+      .window_upd_cs_free  (window_upd_cs_free),
       .accept_flip         (accept_flip),
       .accept_deferred     (accept_deferred),
       .accept_own          (accept_own),
       .accept_syn_port     (accept_syn_port),
-      .upd_window_fm_port  (upd_window_fm_port)
+      .upd_window_fm_port  (upd_window_fm_port),
+      .accept_stored       (accept_stored),
+      .upd_window_cs_port  (upd_window_cs_port)
   );
 
   // Backward and forward syndrome queues
@@ -312,6 +323,8 @@ module acf_upd_path
       .sched_core_flush(sched_core_flush),
       .sched_upd_retire(sched_upd_retire),
       .mem_nonzero     (mem_nonzero),
+      .window_upd_cs_rows(window_upd_cs_rows),
+      .window_upd_cs_set(window_upd_cs_set),
       .retire_mem_free (retire_mem_free),
       .upd_window_scan (upd_window_scan)
   );

@@ -16,6 +16,10 @@ module acf_window_mem
     input  fm_port_t        [      FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
     input  scan_result_t                                         upd_window_scan,
     output fm_queue_state_t [      FM_BANKS-1:0]                 window_upd_fm_state,
+    input  cs_port_t        [      CS_DEPTH-1:0]                 upd_window_cs_port,
+    output logic            [    CS_COUNT_W-1:0]                 window_upd_cs_free,
+    output logic            [    CW_PER_SET-1:0]                 window_upd_cs_rows,
+    output set_event_t                                           window_upd_cs_set,
     output rx_word_t                                             window_deframer_word,
     output rx_word_t                                             window_deframer_next_word,
     output logic            [  CORR_COUNT_W-1:0]                 window_ctl_corr_ones,
@@ -41,6 +45,8 @@ module acf_window_mem
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0] map_tag_q1;
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1;
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1;
+  logic store_rst_n;
 
   // These show the buffer and bank state to the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -75,6 +81,12 @@ module acf_window_mem
       .clk      (clk),
       .rst_n_in (rst_n),
       .rst_n_out(map_rst_n)
+  );
+
+  acf_reset_stage u_store_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(store_rst_n)
   );
 
   acf_reset_stage u_merge_reset (
@@ -143,6 +155,20 @@ module acf_window_mem
       .map_ram_addr       (map_ram_addr)
   );
 
+  // Closing flips kept apart from the flip map
+  acf_close_store u_close_store (
+      .clk               (clk),
+      .rst_n             (store_rst_n),
+      .store_flush       (sched_core_flush),
+      .sched_window_close(sched_window_close),
+      .upd_window_cs_port(upd_window_cs_port),
+      .store_read        (read_q),
+      .window_upd_cs_free(window_upd_cs_free),
+      .window_upd_cs_rows(window_upd_cs_rows),
+      .window_upd_cs_set (window_upd_cs_set),
+      .store_flips_q1    (store_flips_q1)
+  );
+
   // Corrected output
   acf_out_merge u_out_merge (
       .clk                      (clk),
@@ -154,6 +180,7 @@ module acf_window_mem
       .map_tag_q1               (map_tag_q1),
       .map_forward_q1           (map_forward_q1),
       .map_ram_word             (map_ram_word),
+      .store_flips_q1           (store_flips_q1),
       .merge_table_slot         (merge_table_slot),
       .table_read_info          (table_read_info),
       .window_deframer_word     (window_deframer_word),

@@ -20,6 +20,7 @@ bind acf_dec_core acf_dec_core_cov u_dec_core_cov (
     .accept_valid             (u_upd_path.accept_valid),
     .accept_flip              (u_upd_path.accept_flip),
     .accept_deferred          (u_upd_path.accept_deferred),
+    .accept_stored            (u_upd_path.accept_stored),
     .group_rank_flip_q1       (u_upd_path.group_rank_flip_q1),
     .rank_accept_flip_q2      (u_upd_path.rank_accept_flip_q2),
     .syn_queue_occ            (u_upd_path.syn_queue_occ),

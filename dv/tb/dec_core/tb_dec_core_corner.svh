@@ -12,6 +12,8 @@
   int planned_deferred[$];
   int planned_residual[int];
   int planned_applied = -1;
+  int planned_stored = -1;
+  int planned_lost = -1;
   bit slot0_in_catchup;
   bit check_unfit;
   bit check_no_deferral;
@@ -168,15 +170,13 @@
     add_error(config_value, 0, 101, 37);
     planned_deferred.push_back(1);
 
-    // Set 2, issue cycle 5: three backward groups in queue 8, ranked by lane over target
+    // Set 2, issue cycle 5: three closing groups in queue 8, the third stored
     add_stalled_row(config_value, 1, 200, 5, 0);
     add_stalled_row(config_value, 1, 72, 5, 4);
     add_stalled_row(config_value, 1, 8, 5, 8);
-    planned_deferred.push_back(4);
 
-    // Set 3, issue cycles 8 to 11: two groups a cycle fill backward queue 48
+    // Set 3, issue cycles 8 to 11: two closing groups a cycle fill backward queue 48, the last stored
     for (int j = 0; j < 8; j++) add_stalled_row(config_value, 2, 48 + 64 * j, 8 + j / 2, 4 * (j % 2));
-    planned_deferred.push_back(4);
 
     // Set 4, issue cycle 3: lanes 8 and 9 share a flip-map word, lane 9 loses the port
     add_error(config_value, 4, 48, 72);
@@ -192,7 +192,8 @@
     add_error(config_value, 6, 173, 600);
     planned_deferred.push_back(2);
 
-    // Set 8, issue cycles 20 to 24: flip-map bank (4, 0) full when lanes 0 and 1 aim at row 488
+    // Set 8, issue cycles 20 to 24: flip-map bank (4, 0) full of closing groups when lanes 0 and 1
+    // aim at row 488, whose two flips are stored
     add_stalled_row(config_value, 7, 8, 20, 0);
     add_stalled_row(config_value, 7, 105, 20, 4);
     add_stalled_row(config_value, 7, 168, 21, 0);
@@ -201,7 +202,6 @@
     add_stalled_row(config_value, 7, 425, 23, 0);
     add_row_errors(config_value, 7, 488, LANES * 24, 2);
     add_row_errors(config_value, 7, 488, 600, 2);
-    planned_deferred.push_back(2);
     check_unfit = 1;
 
     // Set 10, issue cycle 12: two closing groups take bank (0, 0) ahead of lane 1's forward word
@@ -220,20 +220,40 @@
     add_stalled_row(config_value, 11, 389, 29, 4);
     planned_deferred.push_back(1);
 
-    // Closing flips beyond the guaranteed conditions are dropped in later slots, so their bits stay wrong
+    // The closing store takes the flips that the queues of sets 2, 3 and 8 could not
     planned_residual = '{
-        1: 4,
-        2: 4,
+        1: 0,
+        2: 0,
         3: 0,
         4: 0,
         5: 0,
         6: 0,
-        7: 2,
+        7: 0,
         9: 0,
         10: 0,
         11: 0,
         12: 0
     };
+    planned_stored = 4 + 4 + 2;
+    planned_lost = 0;
+  endfunction
+
+  // Set 6, issue cycle 5: lane l flips rows 10 + 64 (2l mod 8) and 10 + 64 (2l mod 8 + 1) of B_5
+  function automatic void plan_store_full(ref test_config_t config_value);
+    config_value = make_config(2);
+    config_value.out_frames = 6;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int i = 0; i < 2; i++) begin
+        add_error(config_value, 5, 10 + 64 * ((2 * lane) % 8 + i), LANES * 5 + lane);
+      end
+    end
+
+    // Queue 10 takes the groups of rows 10 and 74 (lanes 0, 4, 8, 12), the store closing ranks
+    // 0 to 15 (lanes 0 to 7), so the flips of lanes 9, 10, 11, 13, 14 and 15 are lost
+    planned_deferred.push_back(6);
+    planned_residual = '{1: 0, 2: 0, 3: 0, 4: 0, 5: 12};
+    planned_stored = 12;
+    planned_lost = 12;
   endfunction
 
   // Sixteen-bit row bursts in adjacent and in separate blocks
@@ -357,6 +377,8 @@
                                        ref bit clean);
     check_unfit = 0;
     check_no_deferral = 0;
+    planned_stored = -1;
+    planned_lost = -1;
     slot0_in_catchup = 0;
     planned_applied = -1;
     case (name)
@@ -366,6 +388,7 @@
         clean = 1;
       end
       "accept_w2": plan_accept(config_value);
+      "store_full_w2": plan_store_full(config_value);
       "burst_16_adjacent_w2": plan_bursts(config_value);
       "column_w2": begin
         plan_columns(config_value);
@@ -457,6 +480,16 @@
                    planned_slot0[m],
                    slot0_in_catchup ? " in catch-up" : ""
                    ));
+    end
+    if (planned_stored >= 0) begin
+      report.note($sformatf("closing flips: %0d stored and %0d lost in the model",
+                            model.acceptance.closing_stored, model.acceptance.closing_lost));
+      report.check(model.acceptance.closing_stored == planned_stored, $sformatf(
+                   "the model stored %0d closing flips, planned %0d",
+                   model.acceptance.closing_stored, planned_stored));
+      report.check(model.acceptance.closing_lost == planned_lost, $sformatf(
+                   "the model lost %0d closing flips, planned %0d",
+                   model.acceptance.closing_lost, planned_lost));
     end
     if (planned_applied >= 0)
       report.check(model.applied_total == planned_applied, $sformatf(

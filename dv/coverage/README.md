@@ -83,6 +83,7 @@ the receive scenario covergroup.
 | Shrink with failures, SR-3 | `c_close_five`, `c_uncorr_dropped_block` |
 | Correction during catch-up, SR-4 | `c_slot0_backward_in_catchup` |
 | Full queues and port limits, SR-5, AR-5, AR-6 | `c_syn_port_limit`, `c_syn_free_one`, `c_fm_pair_split`, `c_forward_fm_deferred`, `c_lanes_01_fm_full`, `c_primer_in_deferred_lane`, `c_deferred_four`, `c_slot0_deferred_backward` |
+| Closing store, AR-6 | `c_closing_stored`, `c_closing_lost` |
 | Column patterns, AR-1 | `c_syn_group_8_forward` |
 | Tail merge, AR-2 | `c_merge_popping`, `c_tail_append_popping`, `c_merge_below_append`, `c_forward_two_entries` |
 | Loss of frame and reset | `c_flush_srst_in_frame`, `c_flush_lof_in_frame` |
