@@ -871,8 +871,7 @@ Closing store
 The closing store holds the stored closing flips in ``CS_DEPTH`` entries of
 flip-flops. An entry holds a valid bit, the block slot, the row p, the row pair
 k and the bit of the row pair, 640 (p mod 2) + r for the flip at row p and
-column r. In
-acceptance cycle u the update path presents the closing flips of closing rank
+column r. In acceptance cycle u the update path presents the closing flips of closing rank
 0 to ``CS_DEPTH`` - 1 with their stored flags, and the stored flip of closing
 rank n is written at the end of u into the free entry that has n free entries
 below it. Because n < cs_free, that entry exists, and no two stored flips
@@ -881,14 +880,15 @@ share one.
 An entry is freed at the end of the read cycle R of its row pair, in which the
 output merge applies it, whether the row pair is the first or the second of
 the cycle. A flush and ``rst_n`` free every entry, and a flush cycle writes
-none, because it accepts and stores no flip. A stored flip of epoch m is written by
-the end of E_m + 47, and its block is read from N = E_m + 48 on, so every
+none, because it accepts and stores no flip. A stored flip of epoch m is
+written by the end of E_m + 47, and its block is read from N = E_m + 48 on, so every
 stored flip is in place for the read of its row pair. Every block is output
 once, so every entry is freed exactly once.
 
-In E_m + 48, before any row pair of B_(a_m - 1) is read, the store registers a
-640-bit mask with a one for every row of the last block closed in E_m + 47 that
-holds an entry. The retire scan ORs the mask into the nonzero bits of that set.
+In E_m + 48 the store registers a 640-bit mask with a one for every row of the
+last block closed in E_m + 47 that holds an entry, taken from the entries at
+the start of the cycle, before any of them is freed. The retire scan ORs the
+mask into the nonzero bits of that set.
 
 Output merge
 ~~~~~~~~~~~~

@@ -130,8 +130,8 @@ the specification was changed for each before its RTL landed.
    * - AR-6
      - A flip of slot 0 into B_(a_m - 1) that is deferred is dropped in every later slot of the epoch, because its block has closed, so it is lost.
      - Residual error
-     - Backward groups rank before forward groups in every flip-map queue, and in a closing slot a forward flip-map group leaves ``FM_KEEP`` entries free. A closing flip is then accepted whenever its backward syndrome queue and its flip-map bank meet the conditions of the architecture document, section Closing flips. Patterns beyond them, such as three closing flips into one flip-map bank in one issue cycle, still lose flips, and no rule within the present queues and schedule avoids that.
-     - ``rx_model_squeeze_1e-3`` and ``rx_model_squeeze_4e-3`` add clusters of stalled rows and trains of forward words and stalled rows into one flip-map bank to random errors, and the model checks in every run that no closing flip within the conditions is deferred. ``dec_core_accept_w2`` makes slot-0 deferrals from a syndrome-queue port limit, a full syndrome queue and a flip-map queue filled by closing groups, which leave 4, 4 and 2 bits wrong as before, and adds two closing cases for the new rule: two closing groups ahead of a forward word of a lower lane in one bank, and a forward word kept out of a bank that a closing group needs a cycle later. That the old rule would lose these two was worked out by hand and not run. On a scratch copy of the model with the old rule, ``rx_model_squeeze_1e-3`` fails with 31 deferred closing flips within the conditions
+     - Backward groups rank before forward groups in every flip-map queue, and in a closing slot a forward flip-map group leaves ``FM_KEEP`` entries free. That rule alone still lost closing flips, such as three closing flips into one flip-map bank in one issue cycle. A closing flip that the queues do not take is now kept in a closing store of ``CS_DEPTH`` = 16 entries and applied by the output merge when its row pair is read. A stored flip updates its own syndrome, and its crossing update stays pending because the crossing set retires, so the retire scan counts every row of the closing block that holds a stored flip. A closing flip is lost only when its closing rank reaches the free entries of the store, and it then counts as deferred.
+     - ``rx_model_squeeze_1e-3``, ``rx_model_squeeze_4e-3`` and ``rx_model_squeeze_rows4_4e-3`` add clusters of stalled rows and trains of forward words and stalled rows into one flip-map bank to random errors, fail on any lost closing flip, and the model checks in every run that a closing flip is lost only when the closing flips of its issue cycle and the held entries exceed the store. ``dec_core_accept_w2`` makes slot-0 closing flips that a syndrome-queue port limit, a full syndrome queue and a flip-map queue filled by closing groups keep out of the queues. The 10 flips are stored and every bit is corrected, in the RTL and the model alike. ``dec_core_store_full_w2`` gives 16 lanes of one issue cycle two closing flips each in eight rows of one backward queue. The queue takes 8 flips, the store 12, and the 12 flips of closing rank 16 and above are lost in 6 deferred lanes. ``rx_model_accept``, case "closing store", checks the rank limit against the free entries
    * - AR-7
      - The deferred-lane output could be read as held between acceptance cycles, which would count one deferral many times.
      - Wrong counter
@@ -172,7 +172,7 @@ was changed for each before the RTL landed.
      - The conditions of Closing flips said a queue or bank "receives" closing groups. Counting only accepted groups, a third closing group deferred by the port limit of its syndrome queue met both conditions while the first was deferred by its bank.
      - Ambiguity
      - A group counts for its queue and its bank when it aims at them, accepted or not, as the rank counts it.
-     - The model's closing-flip check counts every closing group aimed at a queue or bank, in ``rx_model_squeeze_1e-3`` and ``rx_model_squeeze_4e-3``
+     - The model's closing-flip check counted every closing group aimed at a queue or bank, in ``rx_model_squeeze_1e-3`` and ``rx_model_squeeze_4e-3``. The closing store of AR-6 replaced the conditions and this check
    * - RR-3
      - The example of an unavoidable deferral named flip-map bank (0, 0) for every issue cycle, which holds only for c below 16.
      - Text error
@@ -188,3 +188,61 @@ was changed for each before the RTL landed.
      - Ambiguity in the checker text
      - The checker clears a word's XOR with its tag, on a block-slot clear and on a flush. The checker already did so, and the text now says it.
      - ``window_mem_*`` and ``dec_core_*`` run longer than seven blocks with the checker bound
+
+Review of the closing store
+===========================
+
+The closing store was reviewed by a reviewer who saw only the requirements and
+the changed specification. The cases marked CS are the findings. Each was
+answered in the specification before the RTL was tested, except CS-4, which
+is recorded and left as specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CS-1
+     - A frame whose last errors were corrected by stored flips is marked uncorrectable and counted, because the crossing codeword of each stored flip keeps its term, and the interface specification did not say so.
+     - Undocumented behaviour
+     - The interface specification states that a row with a stored flip is always counted. Invariant 1 defines the syndrome of such a codeword as the stored word XOR the pending crossing terms of the store entries in its row.
+     - ``dec_core_accept_w2`` and ``dec_core_store_full_w2`` compare every flag and count with the model, and the model and ``acf_syn_inv_chk`` check invariant 1 with the pending terms
+   * - CS-2
+     - A stored miscorrection flips an output bit while its crossing codeword never shows it, so the frame could leave unmarked.
+     - Silent data error
+     - The retire scan counts codeword p of set a_m - 1 as uncorrectable when its nonzero bit is set or a store entry of B_(a_m - 1) lies in row p. The store registers the mask of those rows in E_m + 48, before any of them is read.
+     - The model applies the same rule, and the ``dec_core_*`` tests compare the counts with it. No test stores a miscorrection yet
+   * - CS-3
+     - Invariant 1 named the corrected block as the output merge forms it, but a store entry is freed when its row pair is read, so the check in E_m + 52 would miss it.
+     - Wrong invariant
+     - The corrected block includes every stored flip, also after its entry is freed, and ``acf_syn_inv_chk`` applies the stored flips of each acceptance cycle to its copy of the blocks.
+     - ``acf_syn_inv_chk`` in ``dec_core_accept_w2`` (10 stored flips) and ``dec_core_store_full_w2`` (12)
+   * - CS-4
+     - The closing rank counts accepted closing flips too, so a flip can be lost while entries are free. With 16 lanes that each flip rows 0, 64 and 128 of one backward queue, only the flips of lanes 0 to 4 are stored.
+     - Lost correction capacity
+     - Not changed. Ranking only the refused closing flips needs a count over 48 flips after the acceptance decision in the acceptance cycle, whose timing has not been measured with it. The specification states the loss and this pattern.
+     - ``rx_model_accept``, case "closing store", checks the rank against the free entries with an accepted flip of rank 0
+   * - CS-5
+     - After a decrease of W a closed block can wait several epochs for its output, and its entries lower the room of later closing slots. The text did not say so.
+     - Missing statement
+     - Closing flips states it.
+     - None
+   * - CS-6
+     - The text left open whether a store write in a flush cycle survives the flush, and whether ``rst_n`` clears the store, which has its own reset stage.
+     - Ambiguity
+     - A flush and ``rst_n`` free every entry, a flush cycle stores no flip, and the reset distribution names the store's stage. The RTL already did so.
+     - ``dec_core_relock`` and ``rx_model_flush`` flush the core, but no test flushes it with entries in the store
+   * - CS-7
+     - The pass condition of the queue-pressure case could not be derived from the rules once the conditions of the queue rule were gone.
+     - Test plan gap
+     - The case now states that no closing flip is lost with the seeds of the test list, and that the model checks the store's condition in every run.
+     - ``rx_model_squeeze_1e-3``, ``rx_model_squeeze_4e-3`` and ``rx_model_squeeze_rows4_4e-3``
+   * - CS-8
+     - The lane order of the closing rank and the meaning of a nonzero syndrome in the interface specification were open, and no checker named the store.
+     - Ambiguity
+     - The closing rank is by ascending lane. The window memory checker holds a reference copy of the store and asserts its free count and the bits of every read.
+     - ``dec_core_*`` tests with the window memory checker bound

@@ -25,7 +25,7 @@ overall parity bit.
 |---|---|
 | Transmit path | Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model |
 | Receive front end | Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level |
-| Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, bursts in adjacent blocks and miscorrection into parity columns (`dec_core_shrink_fail_6-2`, `dec_core_catchup_6-4`, `dec_core_accept_w2`, `dec_core_burst_16_adjacent_w2`, `dec_core_miscorrect_w2`). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that `m_client_tvalid` is high in exactly the cycles of the slot map |
+| Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (`dec_core_shrink_fail_6-2`, `dec_core_catchup_6-4`, `dec_core_accept_w2`, `dec_core_store_full_w2`, `dec_core_burst_16_adjacent_w2`, `dec_core_miscorrect_w2`). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that `m_client_tvalid` is high in exactly the cycles of the slot map |
 | Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (`cn_marker_1279`, `cn_marker_errors`) |
 | Line side and resets | PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (`ln_err_*`, `ln_prbs_burst`), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (`gl_*`). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset (`ln_*_srst`, `ln_rst_n*`, `rs_*`) |
 | Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (`mn_*`). Both testbenches take the register offsets and fields from `sw/acf_regs.h`, and every top-level test compares the header with the registers first |
@@ -192,34 +192,44 @@ every reset pin tied off fails the same check, with 1,109 errors.
 
 Closing flips, the slot-0 flips into the block that closes after slot 0, rank
 first in the flip-map queues, and in slot 0 a forward word leaves one entry of
-its queue free for them (architecture document, section Closing flips). The
-model's residual bits, deferred lanes and deferred closing flips for three
-frames per case, with the rule before and after (`make test`,
-`rx_model_ratio_*`, `rx_model_squeeze_*`). The model checks in every run that
-no closing flip within the conditions of that section is deferred.
+its queue free for them. A closing flip that the queues still cannot take is
+kept in the closing store of 16 entries and applied by the output merge
+(architecture document, section Closing flips). The table gives the model's
+residual bits, deferred lanes and lost closing flips for three frames per
+case, before the queue rule, with the queue rule alone and with the closing
+store (`make test`, `rx_model_ratio_*`, `rx_model_squeeze_*`). A lost closing
+flip was called a deferred closing flip before the store. The model checks in
+every run that a closing flip is lost only in an issue cycle whose closing
+flips and held store entries exceed 16, and the squeeze tests fail on any lost
+closing flip.
 
 | Test | Rule | W = 2 | W = 3 | W = 4 | W = 5 | W = 6 |
 |---|---|---|---|---|---|---|
-| `rx_model_ratio_1e-3` | before and after | 4 / 6 / 0 | 0 / 6 / 0 | 0 / 6 / 0 | 0 / 7 / 0 | 0 / 7 / 0 |
+| `rx_model_ratio_1e-3` | all three | 4 / 6 / 0 | 0 / 6 / 0 | 0 / 6 / 0 | 0 / 7 / 0 | 0 / 7 / 0 |
 | `rx_model_ratio_2e-3` | before | 190 / 19 / 2 | 48 / 19 / 0 | 6 / 26 / 0 | 2 / 29 / 0 | 0 / 33 / 0 |
-| `rx_model_ratio_2e-3` | after | 188 / 24 / 0 | 48 / 20 / 0 | 6 / 27 / 0 | 2 / 30 / 0 | 0 / 34 / 0 |
+| `rx_model_ratio_2e-3` | queue rule and store | 188 / 24 / 0 | 48 / 20 / 0 | 6 / 27 / 0 | 2 / 30 / 0 | 0 / 34 / 0 |
 | `rx_model_ratio_4e-3` | before | 3,690 / 9 / 3 | 3,416 / 9 / 0 | 3,229 / 11 / 0 | 3,188 / 12 / 0 | 3,037 / 13 / 0 |
-| `rx_model_ratio_4e-3` | after | 3,688 / 10 / 1 | 3,416 / 8 / 0 | 3,229 / 10 / 0 | 3,188 / 11 / 0 | 3,034 / 12 / 0 |
+| `rx_model_ratio_4e-3` | queue rule | 3,688 / 10 / 1 | 3,416 / 8 / 0 | 3,229 / 10 / 0 | 3,188 / 11 / 0 | 3,034 / 12 / 0 |
+| `rx_model_ratio_4e-3` | store | 3,687 / 9 / 0 | 3,416 / 8 / 0 | 3,229 / 10 / 0 | 3,188 / 11 / 0 | 3,034 / 12 / 0 |
 | `rx_model_squeeze_1e-3` | before | 224 / 146 / 103 | 4 / 133 / 0 | 0 / 120 / 0 | 2 / 153 / 0 | 0 / 203 / 0 |
-| `rx_model_squeeze_1e-3` | after | 154 / 97 / 8 | 4 / 120 / 0 | 0 / 110 / 0 | 0 / 129 / 0 | 0 / 170 / 0 |
+| `rx_model_squeeze_1e-3` | queue rule | 154 / 97 / 8 | 4 / 120 / 0 | 0 / 110 / 0 | 0 / 129 / 0 | 0 / 170 / 0 |
+| `rx_model_squeeze_1e-3` | store | 146 / 89 / 0 | 4 / 120 / 0 | 0 / 110 / 0 | 0 / 129 / 0 | 0 / 170 / 0 |
 | `rx_model_squeeze_4e-3` | before | 4,728 / 3 / 1 | 4,635 / 2 / 0 | 4,615 / 5 / 0 | 4,570 / 6 / 0 | 4,489 / 7 / 0 |
-| `rx_model_squeeze_4e-3` | after | 4,727 / 3 / 0 | 4,635 / 2 / 0 | 4,615 / 4 / 0 | 4,570 / 5 / 0 | 4,489 / 7 / 0 |
+| `rx_model_squeeze_4e-3` | queue rule and store | 4,727 / 3 / 0 | 4,635 / 2 / 0 | 4,615 / 4 / 0 | 4,570 / 5 / 0 | 4,489 / 7 / 0 |
+| `rx_model_squeeze_rows4_4e-3` | store | 4,837 / 2 / 0 | 4,701 / 9 / 0 | 4,719 / 13 / 0 | 4,654 / 12 / 0 | 4,681 / 19 / 0 |
 
-The figures before the rule come from a scratch copy of the model with the old
-ranking and without the kept entry, run with the same stimulus. On that copy
-`rx_model_squeeze_1e-3` fails, because 31 of its 103 deferred closing flips are
-within the conditions. With the rule every deferred closing flip in these runs
-is outside them, and the one left in `rx_model_ratio_4e-3` is a third closing
-group in one backward syndrome queue. At W = 3 to 6 the clusters and trains are
-corrected before slot 0 of the closing epoch, so no closing flip is at risk
+The figures before the queue rule come from a scratch copy of the model with
+the old ranking and without the kept entry, run with the same stimulus. The
+store keeps 1 closing flip at W = 2 in `rx_model_ratio_4e-3`, 8 in
+`rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3`, whose clusters
+put four stalled rows of one backward queue into one issue cycle, and it never
+holds more than 4 entries in these runs. At W = 3 to 6 the clusters and trains
+are corrected before slot 0 of the closing epoch, so no closing flip is at risk
 there. At 4e-3 the rows of the forward trains mostly fail to decode, so the
 1e-3 run is the one that loads the flip-map queues. At 1e-4 nothing is
-deferred with either rule.
+deferred with any rule. A stored flip leaves its crossing syndrome as it was,
+and the retire scan counts every row that holds one, so such a row marks its
+frame although the bit is corrected.
 
 ### Layout
 
@@ -302,7 +312,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 | `make gls` has run only its X checks, on eight units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_tx` and `acf_line_stage` were not run. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
 | `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. No directed test yet places the marker in the word before the release of `rst_n` and in the word of the release (review case RR-1) |
 | `rx_bursts_w4` fails and is flagged known | The new test of row bursts of 16, 96 and 640 bits at W = 4 (seed 48) delivers GCC bytes that differ from the model from cycle 4,628 on (expected 0a, got d4, and the expected bytes appear six bytes early), while `rx_bursts_w3` and `rx_bursts_w5` pass. It was first run when this landed, with the top-level testbench of `make test` built with `COVERAGE=0`, and the cause, in the receive path or in the predictor of the GCC bytes, has not been found |
-| Closing flips beyond the conditions of the architecture document, section Closing flips, are still lost (AR-6) | Three closing groups in one backward syndrome queue or one flip-map bank in one issue cycle, or closing groups that fill a queue, defer flips into a block that has closed by the retry. No rule within the present queues and schedule avoids that. `dec_core_accept_w2` keeps its three such cases (4, 4 and 2 bits stay wrong, in the RTL and the model alike), and `rx_model_ratio_4e-3` defers one closing flip at W = 2 |
+| Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured, and the top-level tests were not run with it |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not timed the whole hierarchy since the fixes of its failing paths | The last timing of the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros, OpenSTA in about 10 minutes and 20.5 GB) gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own and the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). The whole hierarchy was not timed again, because the machine could not give the 20.5 GB beside the test runs. The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
