@@ -312,7 +312,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 | `make gls` has run only its X checks, on eight units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_tx` and `acf_line_stage` were not run. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
 | `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. No directed test yet places the marker in the word before the release of `rst_n` and in the word of the release (review case RR-1) |
 | `rx_bursts_w4` fails and is flagged known | The new test of row bursts of 16, 96 and 640 bits at W = 4 (seed 48) delivers GCC bytes that differ from the model from cycle 4,628 on (expected 0a, got d4, and the expected bytes appear six bytes early), while `rx_bursts_w3` and `rx_bursts_w5` pass. It was first run when this landed, with the top-level testbench of `make test` built with `COVERAGE=0`, and the cause, in the receive path or in the predictor of the GCC bytes, has not been found |
-| Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured, and the top-level tests were not run with it |
+| Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured: `make unit-synth UNIT=acf_close_store UNIT_LIST=syn/acf_close_store_unit.f` was stopped in its ABC mapping after 90 minutes on the loaded machine. The top-level tests were not run with the store |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not timed the whole hierarchy since the fixes of its failing paths | The last timing of the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros, OpenSTA in about 10 minutes and 20.5 GB) gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own and the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). The whole hierarchy was not timed again, because the machine could not give the 20.5 GB beside the test runs. The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
