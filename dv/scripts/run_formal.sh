@@ -19,6 +19,11 @@ failed=0
 # Prove every job
 prove() {
   local job name log
+  # Stop a proof from reading small packages that no longer follow the product's
+  if ! python3 dv/formal/small_pkg.py --check; then
+    failed=$((failed + 1))
+    echo "formal: the small package copies are stale, run dv/formal/small_pkg.py"
+  fi
   for job in dv/formal/*.sby; do
     name=$(basename "$job" .sby)
     log="$build_dir/$name.log"

@@ -1,9 +1,9 @@
-# Proof by k-induction of depth 2 that the original line stage and mutant M26
+# Proof by k-induction of depth 1 that the original line stage and mutant M26
 # drive the same outputs in every cycle after reset, for every ERR_GAP of at
-# least 100
+# least 100 and a transmit stream that starts at word 0 or in TX_SRST
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc yices

@@ -1,0 +1,27 @@
+# Proof by k-induction of depth 2 at 4 lanes that every accepted flip has one
+# entry in its syndrome queue and a deferred one none, with the queue room
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top acf_accept_formal acf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_accept_word_mask.sv acf_accept_syn_mux.sv acf_accept_fm_mux.sv acf_accept_fm_port.sv acf_accept_group.sv acf_accept_rank.sv acf_accept.sv acf_accept_chk.sv acf_accept_formal.sv
+prep -top acf_accept_formal
+async2sync
+
+[files]
+small/acf_pkg.sv
+small/acf_core_pkg.sv
+small/acf_upd_path_pkg.sv
+../../rtl/core/acf_accept_word_mask.sv
+../../rtl/core/acf_accept_syn_mux.sv
+../../rtl/core/acf_accept_fm_mux.sv
+../../rtl/core/acf_accept_fm_port.sv
+../../rtl/core/acf_accept_group.sv
+../../rtl/core/acf_accept_rank.sv
+../../rtl/core/acf_accept.sv
+../checkers/acf_accept_chk.sv
+acf_accept_formal.sv

@@ -1,0 +1,123 @@
+// Acceptance proof harness
+
+module acf_accept_formal
+  import acf_pkg::*;
+  import acf_core_pkg::*;
+  import acf_upd_path_pkg::*;
+(
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   sched_core_flush,
+    input logic                                                   lane_group_valid,
+    input dec_result_t     [     LANES-1:0]                       lane_out_result,
+    input logic            [ISSUE_IDX_W-1:0]                      lane_group_issue,
+    input flip_kind_e                                             slot_column_kind,
+    input logic            [  SET_SEL_W-1:0]                      slot_decoded,
+    input logic            [  SET_SEL_W-1:0]                      slot_backward,
+    input syn_t            [     LANES-1:0]                       cross_backward,
+    input syn_t            [     LANES-1:0]                       cross_forward,
+    input logic            [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0]    syn_queue_occ,
+    input fm_queue_state_t [  FM_BANKS-1:0]                       window_upd_fm_state
+);
+
+  logic                                                group_rank_valid_q1;
+  logic                                                group_rank_parity_q1;
+  logic                                                group_rank_closing_q1;
+  logic [FM_ADDR_W-1:0]                                group_rank_forward_addr_q1;
+  logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0]      group_rank_order_q1;
+  flip_group_t [REQS-1:0]                              group_rank_flip_q1;
+  logic                                                rank_accept_valid_q2;
+  flip_rank_t [REQS-1:0]                               rank_accept_flip_q2;
+  syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]        rank_accept_syn_q2;
+  syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]              rank_accept_value_q2;
+  fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0]            rank_accept_fm_q2;
+  logic [1:0][ISSUE_IDX_W-1:0]                         issue_q;
+  logic                                                accept_valid;
+  logic [REQS-1:0]                                     accept_flip;
+  logic [LANES-1:0]                                    accept_deferred;
+  own_write_t [LANES-1:0]                              accept_own;
+  syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]         accept_syn_port;
+  fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0]             upd_window_fm_port;
+
+  acf_accept_group u_accept_group (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sched_core_flush          (sched_core_flush),
+      .lane_group_valid          (lane_group_valid),
+      .lane_out_result           (lane_out_result),
+      .lane_group_issue          (lane_group_issue),
+      .slot_column_kind          (slot_column_kind),
+      .slot_decoded              (slot_decoded),
+      .slot_backward             (slot_backward),
+      .cross_backward            (cross_backward),
+      .cross_forward             (cross_forward),
+      .group_rank_valid_q1       (group_rank_valid_q1),
+      .group_rank_parity_q1      (group_rank_parity_q1),
+      .group_rank_closing_q1     (group_rank_closing_q1),
+      .group_rank_forward_addr_q1(group_rank_forward_addr_q1),
+      .group_rank_order_q1       (group_rank_order_q1),
+      .group_rank_flip_q1        (group_rank_flip_q1)
+  );
+
+  acf_accept_rank u_accept_rank (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sched_core_flush          (sched_core_flush),
+      .group_rank_valid_q1       (group_rank_valid_q1),
+      .group_rank_parity_q1      (group_rank_parity_q1),
+      .group_rank_closing_q1     (group_rank_closing_q1),
+      .group_rank_forward_addr_q1(group_rank_forward_addr_q1),
+      .group_rank_order_q1       (group_rank_order_q1),
+      .group_rank_flip_q1        (group_rank_flip_q1),
+      .rank_accept_valid_q2      (rank_accept_valid_q2),
+      .rank_accept_flip_q2       (rank_accept_flip_q2),
+      .rank_accept_syn_q2        (rank_accept_syn_q2),
+      .rank_accept_value_q2      (rank_accept_value_q2),
+      .rank_accept_fm_q2         (rank_accept_fm_q2)
+  );
+
+  // Follow the issue index to the acceptance cycle, as the update path does
+  always_ff @(posedge clk) begin
+    issue_q[0] <= lane_group_issue;
+    issue_q[1] <= issue_q[0];
+  end
+
+  assign accept_valid = rank_accept_valid_q2 && !sched_core_flush;
+
+  acf_accept u_accept (
+      .rank_accept_valid_q2(accept_valid),
+      .accept_chunk        (issue_q[1][FM_CHUNK_W-1:0]),
+      .rank_accept_flip_q2 (rank_accept_flip_q2),
+      .rank_accept_syn_q2  (rank_accept_syn_q2),
+      .rank_accept_value_q2(rank_accept_value_q2),
+      .rank_accept_fm_q2   (rank_accept_fm_q2),
+      .syn_queue_occ       (syn_queue_occ),
+      .window_upd_fm_state (window_upd_fm_state),
+      .accept_flip         (accept_flip),
+      .accept_deferred     (accept_deferred),
+      .accept_own          (accept_own),
+      .accept_syn_port     (accept_syn_port),
+      .upd_window_fm_port  (upd_window_fm_port)
+  );
+
+  acf_accept_chk checker_inst (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lane_group_valid  (lane_group_valid),
+      .lane_out_result   (lane_out_result),
+      .lane_group_issue  (lane_group_issue),
+      .slot_column_kind  (slot_column_kind),
+      .slot_decoded      (slot_decoded),
+      .slot_backward     (slot_backward),
+      .cross_backward    (cross_backward),
+      .cross_forward     (cross_forward),
+      .accept_valid      (accept_valid),
+      .accept_flip       (accept_flip),
+      .accept_deferred   (accept_deferred),
+      .accept_syn_port   (accept_syn_port),
+      .upd_window_fm_port(upd_window_fm_port),
+      .syn_queue_occ     (syn_queue_occ),
+      .window_upd_fm_state(window_upd_fm_state)
+  );
+
+endmodule

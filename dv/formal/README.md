@@ -1,7 +1,8 @@
 # Proofs
 
-`make formal` runs every SymbiYosys job of this folder with `abc pdr`, so a
-proof holds for every input sequence and every length. Each job instantiates
+`make formal` runs every SymbiYosys job of this folder. A job with `abc pdr`
+or with a k-induction that closes proves its properties for every input
+sequence and every length. Each job instantiates
 one unit at a small size in a harness whose inputs are free, together with
 the unit's checker from `dv/checkers/`. The checker holds the properties
 twice: as immediate assertions under `FORMAL` for the proof, and as
@@ -14,11 +15,39 @@ its full size.
 | `acf_chan_fifo` | client channel FIFO, 8-bit words | words leave in order, once each, never beyond two |
 | `acf_gcc_rx_fifo` | receive GCC FIFO, depth 4 | every byte written leaves once and in order, or is dropped because it found the FIFO full, and only then. The level counts the offered byte and never exceeds the depth. An offered byte stays valid with the same data until taken, also through RX_SRST, and no new byte is offered during RX_SRST. A held byte is offered in the next cycle |
 | `acf_gcc_tx_buffer` | transmit GCC buffer, 4 bytes a frame | every byte accepted goes into the next frame once, at its place in order, and the frame's count is the number accepted. Bytes beyond the count are zero. `s_gcc_tready` is high exactly when the buffer has room, outside TX_SRST and from the cycle after it |
+| `acf_accept` | both request stages and the acceptance cycle, 4 lanes of 3 flips, 4 syndrome queues and 20 flip-map banks of depth 4 with 2 ports each (k-induction of depth 2) | a flip is accepted only if it is eligible. Every accepted flip has exactly one entry in its syndrome queue, with the word of its codeword and the sum of its group's crossing terms, and sets exactly one mask bit, at its own position, in exactly one port of its flip-map bank at the address of its block. A deferred flip reaches neither queue. Every entry and every mask bit offered belongs to an accepted flip, no queue is offered more entries than it has room for once its head has left, and a lane is flagged deferred exactly when one of its flips is |
 
 The GCC proofs follow one byte that the solver chooses freely (the
 `track_pick` input): the checker records it when it is written, counts the
 bytes ahead of it and checks it where it must come out. In simulation the
 checkers follow a pseudo-random choice of bytes, one at a time.
+
+## Acceptance at a small size
+
+The acceptance takes its sizes from the packages, so its job reads copies of
+them from `small/` in place of the product's. `small_pkg.py` writes the copies
+with 4 lanes, 2 set-memory banks and 4 flip-map rows, and with the index
+widths that follow from them, and copies every other line unchanged. Four
+lanes is the least count that keeps a lane-pair index, because a forward word
+belongs to a lane pair. `make formal` fails when a copy differs from what the
+script writes, so run the script after every change of the three packages.
+
+The harness chains `acf_accept_group`, `acf_accept_rank` and `acf_accept` and
+drives the lane results, the slot, the crossing terms and the queue states
+freely. `acf_accept_chk` places every flip again from its position, lane and
+issue cycle, without the design's classification, and compares the ports
+with that. Its assumptions are asserted in simulation: positions within a
+lane are distinct and below 1,280, the issue cycle and the block slots are in
+range, the backward block differs from the decoded one where backward flips
+apply, and the queue levels do not exceed the depth. The job is a k-induction
+of depth 2, which is unbounded. Every register of the three stages is loaded
+from the inputs of the cycle before, so any state two cycles after an
+arbitrary one is reachable, and the induction closes without invariants. The
+own write-backs are not compared, because their syndrome terms come from the
+same tables as the design's.
+
+In simulation the checker is bound to `acf_upd_path` at its full size of
+16 lanes, in the decoding-core testbench and at the top level.
 
 ## Planted faults
 
@@ -39,6 +68,8 @@ planted fault.
 | F4 | `acf_gcc_tx_buffer` | a byte accepted in the snapshot cycle is stored at the old fill position | order |
 | F5 | `acf_gcc_tx_buffer` | full is registered from the count before the accept | ready |
 | F6 | `acf_gcc_tx_buffer` | the first byte beyond the count is copied into the frame | zero |
+| F7 | `acf_accept` | a deferred backward group still reaches its flip-map queue | fm_once_ok |
+| F8 | `acf_accept` | the syndrome room is counted one entry too large | room_ok |
 
 F1 and F4 were also applied to scratch copies in a short Verilator run with
 random traffic at the full sizes of 512 and 256 bytes, where the bound
