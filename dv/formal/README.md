@@ -15,7 +15,8 @@ its full size.
 | `acf_chan_fifo` | client channel FIFO, 8-bit words | words leave in order, once each, never beyond two |
 | `acf_gcc_rx_fifo` | receive GCC FIFO, depth 4 | every byte written leaves once and in order, or is dropped because it found the FIFO full, and only then. The level counts the offered byte and never exceeds the depth. An offered byte stays valid with the same data until taken, also through RX_SRST, and no new byte is offered during RX_SRST. A held byte is offered in the next cycle |
 | `acf_gcc_tx_buffer` | transmit GCC buffer, 4 bytes a frame | every byte accepted goes into the next frame once, at its place in order, and the frame's count is the number accepted. Bytes beyond the count are zero. `s_gcc_tready` is high exactly when the buffer has room, outside TX_SRST and from the cycle after it |
-| `acf_accept` | both request stages and the acceptance cycle, 4 lanes of 3 flips, 4 syndrome queues and 20 flip-map banks of depth 4 with 2 ports each (k-induction of depth 2) | a flip is accepted only if it is eligible. Every accepted flip has exactly one entry in its syndrome queue, with the word of its codeword and the sum of its group's crossing terms, and sets exactly one mask bit, at its own position, in exactly one port of its flip-map bank at the address of its block. A deferred flip reaches neither queue. Every entry and every mask bit offered belongs to an accepted flip, no queue is offered more entries than it has room for once its head has left, and a lane is flagged deferred exactly when one of its flips is |
+| `acf_accept` | both request stages and the acceptance cycle, 4 lanes of 3 flips, 4 syndrome queues and 20 flip-map banks of depth 4 with 2 ports each (k-induction of depth 2) | a flip is accepted only if it is eligible. Every accepted flip has exactly one entry in its syndrome queue, with the word of its codeword and the sum of its group's crossing terms, and a deferred flip has none. Every entry offered belongs to an accepted group, no queue is offered more entries than it has room for once its head has left, and a lane is flagged deferred exactly when one of its flips is |
+| `acf_accept_masks` | as `acf_accept` | every accepted flip sets exactly one mask bit, at its own position, in one port of its flip-map bank at the address of its block, and a deferred flip sets none. Every mask bit offered belongs to an accepted flip |
 
 The GCC proofs follow one byte that the solver chooses freely (the
 `track_pick` input): the checker records it when it is written, counts the
@@ -32,19 +33,28 @@ lanes is the least count that keeps a lane-pair index, because a forward word
 belongs to a lane pair. `make formal` fails when a copy differs from what the
 script writes, so run the script after every change of the three packages.
 
-The harness chains `acf_accept_group`, `acf_accept_rank` and `acf_accept` and
-drives the lane results, the slot, the crossing terms and the queue states
-freely. `acf_accept_chk` places every flip again from its position, lane and
-issue cycle, without the design's classification, and compares the ports
-with that. Its assumptions are asserted in simulation: positions within a
-lane are distinct and below 1,280, the issue cycle and the block slots are in
-range, the backward block differs from the decoded one where backward flips
-apply, and the queue levels do not exceed the depth. The job is a k-induction
-of depth 2, which is unbounded. Every register of the three stages is loaded
-from the inputs of the cycle before, so any state two cycles after an
-arbitrary one is reachable, and the induction closes without invariants. The
-own write-backs are not compared, because their syndrome terms come from the
-same tables as the design's.
+Both acceptance jobs use one harness and one checker. `acf_accept_masks`
+defines `ACCEPT_MASKS` to take the mask properties, which keeps each solver
+run smaller. The harness chains `acf_accept_group`, `acf_accept_rank` and
+`acf_accept` and drives the lane results, the slot, the crossing terms and
+the queue states freely. `acf_accept_chk` places every flip again from its
+position, lane and issue cycle, without the design's classification, and
+compares the ports with that. Its assumptions are asserted in simulation:
+positions within a lane are distinct and below 1,280, the issue cycle and
+the block slots are in range, the backward block differs from the decoded
+one where backward flips apply, and the queue levels do not exceed the depth.
+
+Each job is a k-induction of depth 2, which is unbounded once it closes.
+Every register of the three stages is loaded from the inputs of the cycle
+before, so the state two cycles after any state depends on those two cycles'
+inputs alone, and the induction needs no invariant. The own write-backs are
+not compared, because their syndrome terms come from the same tables as the
+design's.
+
+Both jobs pass their base cases. Their induction steps had not finished
+after 30 minutes of Yices each on the shared machine, where each solver got
+about a tenth of a core, so `make formal` fails on them until they finish
+within its limit of 900 s. The planted faults F7 and F8 have not been run.
 
 In simulation the checker is bound to `acf_upd_path` at its full size of
 16 lanes, in the decoding-core testbench and at the top level.
@@ -68,7 +78,7 @@ planted fault.
 | F4 | `acf_gcc_tx_buffer` | a byte accepted in the snapshot cycle is stored at the old fill position | order |
 | F5 | `acf_gcc_tx_buffer` | full is registered from the count before the accept | ready |
 | F6 | `acf_gcc_tx_buffer` | the first byte beyond the count is copied into the frame | zero |
-| F7 | `acf_accept` | a deferred backward group still reaches its flip-map queue | fm_once_ok |
+| F7 | `acf_accept_masks` | a deferred backward group still reaches its flip-map queue | fm_once_ok |
 | F8 | `acf_accept` | the syndrome room is counted one entry too large | room_ok |
 
 F1 and F4 were also applied to scratch copies in a short Verilator run with

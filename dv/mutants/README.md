@@ -172,13 +172,23 @@ miter `dv/mutants/equiv/<row>.sby`. A waived row without a miter, or whose
 proof fails or times out, fails the target. A new survivor needs a new test or
 a miter of its own.
 
-M26 is still waived by reasoning. Its miter assumes that both copies start
-with the same register values, as in a run with one seed, pairs every register
-of the two copies, and relates the error offsets while ratio insertion is on.
-It passes the base case, but the induction step of depth 2 fails after about
-4 minutes of Yices at the invariant on the error offsets, which therefore needs
-strengthening (for example a bound on the offset that also holds while ratio
-insertion is off). Until then `make mutant-equiv` fails.
+M26 is still waived by reasoning. It changes the default of the next error
+offset, which the loop overwrites in every cycle in which one of the 14
+multiples lies past the word. Its miter assumes that both copies start with
+the same register values, as in a run with one seed, and pairs every register
+of the two copies. The earlier miter related the error offsets only while
+ratio insertion was on, and its induction failed there, because words move
+the offset also while insertion is off, and a TX_SRST can switch insertion on
+without restarting the count. The miter now asserts in every cycle that the
+two copies hold the same offset and the same error positions, that the offset
+is at most 65,535, and that the gap multiples step by a gap of 100 to 65,535,
+from the first settings load after reset for the frame's multiples. Before
+that load the frame's multiples hold no value, so the miter assumes that a
+transmit stream starts at word 0 or in TX_SRST after a reset, as the transmit
+gearbox sends it. With these the step is inductive at depth 1. The base case
+passes, but the induction step had not finished after 30 minutes of Yices
+on the shared machine, where the solver got about a tenth of a core. Until it
+finishes, `make mutant-equiv` fails.
 
 ## Rows that left the table
 
