@@ -1,11 +1,10 @@
-# Proof by k-induction of depth 2 at 4 lanes that every accepted flip has one
-# entry in its syndrome queue and a deferred one none, with the queue room
+# Unbounded proof by PDR at 4 lanes that every accepted flip has one entry in
+# its syndrome queue and a deferred one none, with the queue room
 [options]
 mode prove
-depth 2
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL --top acf_accept_formal acf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_accept_word_mask.sv acf_accept_syn_mux.sv acf_accept_fm_mux.sv acf_accept_fm_port.sv acf_accept_group.sv acf_accept_rank.sv acf_accept.sv acf_accept_chk.sv acf_accept_formal.sv

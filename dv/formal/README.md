@@ -15,7 +15,7 @@ its full size.
 | `acf_chan_fifo` | client channel FIFO, 8-bit words | words leave in order, once each, never beyond two |
 | `acf_gcc_rx_fifo` | receive GCC FIFO, depth 4 | every byte written leaves once and in order, or is dropped because it found the FIFO full, and only then. The level counts the offered byte and never exceeds the depth. An offered byte stays valid with the same data until taken, also through RX_SRST, and no new byte is offered during RX_SRST. A held byte is offered in the next cycle |
 | `acf_gcc_tx_buffer` | transmit GCC buffer, 4 bytes a frame | every byte accepted goes into the next frame once, at its place in order, and the frame's count is the number accepted. Bytes beyond the count are zero. `s_gcc_tready` is high exactly when the buffer has room, outside TX_SRST and from the cycle after it |
-| `acf_accept` | both request stages and the acceptance cycle, 4 lanes of 3 flips, 4 syndrome queues and 20 flip-map banks of depth 4 with 2 ports each (k-induction of depth 2) | a flip is accepted only if it is eligible. Every accepted flip has exactly one entry in its syndrome queue, with the word of its codeword and the sum of its group's crossing terms, and a deferred flip has none. Every entry offered belongs to an accepted group, no queue is offered more entries than it has room for once its head has left, and a lane is flagged deferred exactly when one of its flips is |
+| `acf_accept` | both request stages and the acceptance cycle, 4 lanes of 3 flips, 4 syndrome queues and 20 flip-map banks of depth 4 with 2 ports each | a flip is accepted only if it is eligible. Every accepted flip has exactly one entry in its syndrome queue, with the word of its codeword and the sum of its group's crossing terms, and a deferred flip has none. Every entry offered belongs to an accepted group, no queue is offered more entries than it has room for once its head has left, and a lane is flagged deferred exactly when one of its flips is |
 | `acf_accept_masks` | as `acf_accept` | every accepted flip sets exactly one mask bit, at its own position, in one port of its flip-map bank at the address of its block, and a deferred flip sets none. Every mask bit offered belongs to an accepted flip |
 
 The GCC proofs follow one byte that the solver chooses freely (the
@@ -44,17 +44,22 @@ positions within a lane are distinct and below 1,280, the issue cycle and
 the block slots are in range, the backward block differs from the decoded
 one where backward flips apply, and the queue levels do not exceed the depth.
 
-Each job is a k-induction of depth 2, which is unbounded once it closes.
-Every register of the three stages is loaded from the inputs of the cycle
-before, so the state two cycles after any state depends on those two cycles'
-inputs alone, and the induction needs no invariant. The own write-backs are
-not compared, because their syndrome terms come from the same tables as the
-design's.
+Both jobs run `abc pdr`, so a proof that finishes is unbounded. Every
+register of the three stages is loaded from the inputs of the cycle before,
+so the state two cycles after any state depends on those two cycles' inputs
+alone, and the properties need no invariant of the design's state. The own
+write-backs are not compared, because their syndrome terms come from the
+same tables as the design's.
 
-Both jobs pass their base cases. Their induction steps had not finished
-after 30 minutes of Yices each on the shared machine, where each solver got
-about a tenth of a core, so `make formal` fails on them until they finish
-within its limit of 900 s. The planted faults F7 and F8 have not been run.
+Neither job has finished yet. With Yices, k-induction of depth 2 passed its
+base case but had not closed its step after 30 minutes for either job on the
+shared machine, where each solver got about a tenth of a core. PDR proved two
+of the five properties of `acf_accept` in about 10 minutes of its own time
+and was still running when this was written, and `acf_accept_masks` had not
+left its model preparation. `make formal` fails on both jobs until they
+finish within its limit of 900 s. F8 was caught by a bounded run of depth 4
+with Yices on `room_ok`, in the first acceptance cycle after reset. F7 has
+not been run.
 
 In simulation the checker is bound to `acf_upd_path` at its full size of
 16 lanes, in the decoding-core testbench and at the top level.
