@@ -205,7 +205,9 @@ module acf_accept_chk
         end
       end
       if (accept_valid && eligible[index]) begin
-        if (accept_flip[index] && (found != 1'b1 || delta != syn_value[index])) syn_once_ok = 1'b0;
+        if (accept_flip[index] && (found != COUNT_W'(1) || delta != syn_value[index])) begin
+          syn_once_ok = 1'b0;
+        end
         if (!accept_flip[index] && found != '0) syn_once_ok = 1'b0;
       end
     end
@@ -245,7 +247,7 @@ module acf_accept_chk
         end
       end
       if (accept_valid && eligible[index]) begin
-        if (accept_flip[index] && found != 1'b1) fm_once_ok = 1'b0;
+        if (accept_flip[index] && found != COUNT_W'(1)) fm_once_ok = 1'b0;
         if (!accept_flip[index] && found != '0) fm_once_ok = 1'b0;
       end
     end

@@ -62,7 +62,9 @@ with Yices on `room_ok`, in the first acceptance cycle after reset. F7 has
 not been run.
 
 In simulation the checker is bound to `acf_upd_path` at its full size of
-16 lanes, in the decoding-core testbench and at the top level.
+16 lanes, in the decoding-core testbench and at the top level. Its
+assertions held in `dec_core_ratio_2e-3_w4`, run with `make test` with
+`TESTS` and `COVERAGE=0`. The top-level testbench has not been built with it.
 
 ## Planted faults
 
