@@ -54,12 +54,14 @@ same tables as the design's.
 Neither job has finished yet. With Yices, k-induction of depth 2 passed its
 base case but had not closed its step after 30 minutes for either job on the
 shared machine, where each solver got about a tenth of a core. PDR proved two
-of the five properties of `acf_accept` in about 10 minutes of its own time
-and was still running when this was written, and `acf_accept_masks` had not
-left its model preparation. `make formal` fails on both jobs until they
-finish within its limit of 900 s. F8 was caught by a bounded run of depth 4
-with Yices on `room_ok`, in the first acceptance cycle after reset. F7 has
-not been run.
+of the five properties of `acf_accept` (`eligible_ok` and `deferred_ok`) in
+about 5 minutes of its own time and was still working on the other three
+when this was written, and `acf_accept_masks` had not left its model
+preparation. `make formal` fails on both jobs until they finish within its
+limit of 900 s. Both planted faults were caught by bounded runs of depth 4
+with Yices, in the first acceptance cycle after reset: F7 on `fm_once_ok`
+and `fm_only_ok`, F8 on `room_ok`. `make formal-faults` itself has not been
+run with them.
 
 In simulation the checker is bound to `acf_upd_path` at its full size of
 16 lanes, in the decoding-core testbench and at the top level. Its
@@ -85,7 +87,7 @@ planted fault.
 | F4 | `acf_gcc_tx_buffer` | a byte accepted in the snapshot cycle is stored at the old fill position | order |
 | F5 | `acf_gcc_tx_buffer` | full is registered from the count before the accept | ready |
 | F6 | `acf_gcc_tx_buffer` | the first byte beyond the count is copied into the frame | zero |
-| F7 | `acf_accept_masks` | a deferred backward group still reaches its flip-map queue | fm_once_ok |
+| F7 | `acf_accept_masks` | a deferred backward group still reaches its flip-map queue | fm_once_ok, fm_only_ok |
 | F8 | `acf_accept` | the syndrome room is counted one entry too large | room_ok |
 
 F1 and F4 were also applied to scratch copies in a short Verilator run with
