@@ -25,7 +25,7 @@ checkers follow a pseudo-random choice of bytes, one at a time.
 
 ## Acceptance at a small size
 
-The acceptance takes its sizes from the packages, so its job reads copies of
+The acceptance takes its sizes from the packages, so its jobs read copies of
 them from `small/` in place of the product's. `small_pkg.py` writes the copies
 with 4 lanes, 2 set-memory banks and 4 flip-map rows, and with the index
 widths that follow from them, and copies every other line unchanged. Four
