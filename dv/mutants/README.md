@@ -185,7 +185,7 @@ is at most 65,535, and that the gap multiples step by a gap of 100 to 65,535,
 from the first settings load after reset for the frame's multiples. Before
 that load the frame's multiples hold no value, so the miter assumes that a
 transmit stream starts at word 0 or in TX_SRST after a reset, as the transmit
-gearbox sends it. With these the step is inductive at depth 1. The base case
+gearbox sends it. By hand, these make the step inductive at depth 1. The base case
 passes, but the induction step had not finished after 30 minutes of Yices
 on the shared machine, where the solver got about a tenth of a core. Until it
 finishes, `make mutant-equiv` fails.
