@@ -65,8 +65,11 @@ run with them.
 
 In simulation the checker is bound to `acf_upd_path` at its full size of
 16 lanes, in the decoding-core testbench and at the top level. Its
-assertions held in `dec_core_ratio_2e-3_w4`, run with `make test` with
-`TESTS` and `COVERAGE=0`. The top-level testbench has not been built with it.
+assertions held in `dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and
+`dec_core_burst_16_adjacent_w2`, run with `make test` with `TESTS` and
+`COVERAGE=0`. `dec_core_wseq_6-2` ran into the 900 s wall-clock limit in that
+run on the loaded machine, with no assertion reported. The top-level
+testbench has not been built with the checker.
 
 ## Planted faults
 
