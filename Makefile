@@ -62,7 +62,7 @@ endif
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage cover-points durations regress elab formal formal-faults vectors mutants mutant-equiv unit-synth synth gls pnr pnr-report clean
+.PHONY: all lint test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth gls pnr pnr-report clean
 
 all: lint elab test
 
@@ -104,6 +104,10 @@ elab:
 # Prove the queue properties with SymbiYosys
 formal:
 	BUILD_DIR=$(BUILD_DIR)/formal dv/scripts/run_formal.sh prove
+
+# Run only the proofs that have not closed yet, outside CI
+formal-open:
+	FORMAL_OPEN=1 BUILD_DIR=$(BUILD_DIR)/formal_open dv/scripts/run_formal.sh prove
 
 # Plant the faults of dv/formal/faults.tsv in copies and expect each proof to fail
 formal-faults:

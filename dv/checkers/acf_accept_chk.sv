@@ -18,6 +18,7 @@ module acf_accept_chk
     input logic                                                   accept_valid,
     input logic            [      REQS-1:0]                       accept_flip,
     input logic            [     LANES-1:0]                       accept_deferred,
+    input logic            [      REQS-1:0]                       accept_stored,
     input syn_port_t       [SYN_QUEUES-1:0][  SYN_NEW_MAX-1:0]    accept_syn_port,
     input fm_port_t        [  FM_BANKS-1:0][   FM_NEW_MAX-1:0]    upd_window_fm_port,
     input logic            [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0]    syn_queue_occ,
@@ -296,14 +297,15 @@ module acf_accept_chk
     end
   end
 
-  // Flag the lanes that have a deferred flip
+  // Flag the lanes that have a deferred flip, which is neither accepted nor stored
   always_comb begin
     deferred_ok = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       logic deferred;
       deferred = 1'b0;
       for (int slot = 0; slot < MAX_FLIPS; slot++) begin
-        if (accept_valid && eligible[lane*MAX_FLIPS+slot] && !accept_flip[lane*MAX_FLIPS+slot]) begin
+        if (accept_valid && eligible[lane*MAX_FLIPS+slot] && !accept_flip[lane*MAX_FLIPS+slot]
+            && !accept_stored[lane*MAX_FLIPS+slot]) begin
           deferred = 1'b1;
         end
       end

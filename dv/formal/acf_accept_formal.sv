@@ -17,7 +17,8 @@ module acf_accept_formal
     input syn_t            [     LANES-1:0]                       cross_backward,
     input syn_t            [     LANES-1:0]                       cross_forward,
     input logic            [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0]    syn_queue_occ,
-    input fm_queue_state_t [  FM_BANKS-1:0]                       window_upd_fm_state
+    input fm_queue_state_t [  FM_BANKS-1:0]                       window_upd_fm_state,
+    input logic            [CS_COUNT_W-1:0]                       window_upd_cs_free
 );
 
   logic                                                group_rank_valid_q1;
@@ -38,6 +39,9 @@ module acf_accept_formal
   own_write_t [LANES-1:0]                              accept_own;
   syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]         accept_syn_port;
   fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0]             upd_window_fm_port;
+  cs_cand_t [CS_DEPTH-1:0]                             rank_accept_cs_q2;
+  logic [REQS-1:0]                                     accept_stored;
+  cs_port_t [CS_DEPTH-1:0]                             upd_window_cs_port;
 
   acf_accept_group u_accept_group (
       .clk                       (clk),
@@ -73,7 +77,8 @@ module acf_accept_formal
       .rank_accept_flip_q2       (rank_accept_flip_q2),
       .rank_accept_syn_q2        (rank_accept_syn_q2),
       .rank_accept_value_q2      (rank_accept_value_q2),
-      .rank_accept_fm_q2         (rank_accept_fm_q2)
+      .rank_accept_fm_q2         (rank_accept_fm_q2),
+      .rank_accept_cs_q2         (rank_accept_cs_q2)
   );
 
   // Follow the issue index to the acceptance cycle, as the update path does
@@ -93,11 +98,15 @@ module acf_accept_formal
       .rank_accept_fm_q2   (rank_accept_fm_q2),
       .syn_queue_occ       (syn_queue_occ),
       .window_upd_fm_state (window_upd_fm_state),
+      .rank_accept_cs_q2   (rank_accept_cs_q2),
+      .window_upd_cs_free  (window_upd_cs_free),
       .accept_flip         (accept_flip),
       .accept_deferred     (accept_deferred),
       .accept_own          (accept_own),
       .accept_syn_port     (accept_syn_port),
-      .upd_window_fm_port  (upd_window_fm_port)
+      .upd_window_fm_port  (upd_window_fm_port),
+      .accept_stored       (accept_stored),
+      .upd_window_cs_port  (upd_window_cs_port)
   );
 
   acf_accept_chk checker_inst (
@@ -114,6 +123,7 @@ module acf_accept_formal
       .accept_valid      (accept_valid),
       .accept_flip       (accept_flip),
       .accept_deferred   (accept_deferred),
+      .accept_stored     (accept_stored),
       .accept_syn_port   (accept_syn_port),
       .upd_window_fm_port(upd_window_fm_port),
       .syn_queue_occ     (syn_queue_occ),

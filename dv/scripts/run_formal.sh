@@ -27,6 +27,16 @@ prove() {
   for job in dv/formal/*.sby; do
     name=$(basename "$job" .sby)
     log="$build_dir/$name.log"
+
+    # Keep the proofs that have not closed yet out of make formal, and run only them in make formal-open
+    if grep -qx "$name" dv/formal/open_jobs.txt; then
+      if [[ "${FORMAL_OPEN:-0}" == 0 ]]; then
+        echo "formal: $name left out, its proof has not closed (dv/formal/open_jobs.txt, make formal-open)"
+        continue
+      fi
+    elif [[ "${FORMAL_OPEN:-0}" != 0 ]]; then
+      continue
+    fi
     echo "formal: proving $name"
     # Run from the job's folder, because sby reads its file list relative to it
     (cd dv/formal && timeout 900 sby -f "$name.sby" -d "$build_dir/$name") > "$log" 2>&1

@@ -43,6 +43,11 @@ package acf_core_pkg;
   localparam int unsigned FM_NEW_MAX = 2;
   localparam int unsigned FM_KEEP = 1;
 
+  // Closing store
+  localparam int unsigned CS_DEPTH = 16;
+  localparam int unsigned CS_IDX_W = 4;
+  localparam int unsigned CS_COUNT_W = 5;
+
   // Flip map
   localparam int unsigned BLOCK_SLOTS = SET_MEMS;
   localparam int unsigned FM_SEG_W = 256;
@@ -142,6 +147,16 @@ package acf_core_pkg;
     logic [FM_ADDR_W-1:0] addr;
     logic [FM_SEG_W-1:0]  mask;
   } fm_port_t;
+
+  // Closing flip written into the closing store
+  typedef struct packed {
+    logic                    valid;
+    logic [FM_ADDR_W-1:0]    addr;
+    logic [FM_ROW_W-1:0]     row;
+    logic [FM_COL_W-1:0]     col;
+    logic [FM_SEG_BIT_W-1:0] bit_index;
+    logic [CW_IDX_W-1:0]     block_row;
+  } cs_port_t;
 
   // Flip-map queue state seen by the acceptance cycle
   typedef struct packed {

@@ -68,8 +68,17 @@ package acf_upd_path_pkg;
     logic [RANK_W-1:0]       fm_rank;
     logic [FM_COL_W-1:0]     fm_col;
     logic [FM_SEG_BIT_W-1:0] fm_bit;
+    logic                    closing;
+    logic [CS_COUNT_W-1:0]   crank;
     syn_t                    own_term;
   } flip_rank_t;
+
+  // Closing flip of one closing rank, before acceptance
+  typedef struct packed {
+    logic                  valid;
+    logic [FLIP_IDX_W-1:0] index;
+    cs_port_t              entry;
+  } cs_cand_t;
 
   // Syndrome group on a queue port, before acceptance
   typedef struct packed {

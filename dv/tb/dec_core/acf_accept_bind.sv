@@ -14,6 +14,7 @@ bind acf_upd_path acf_accept_chk u_accept_chk (
     .accept_valid      (accept_valid),
     .accept_flip       (accept_flip),
     .accept_deferred   (accept_deferred),
+    .accept_stored     (accept_stored),
     .accept_syn_port   (accept_syn_port),
     .upd_window_fm_port(upd_window_fm_port),
     .syn_queue_occ     (syn_queue_occ),

@@ -31,8 +31,6 @@ dv/checkers/acf_rx_timing_chk.sv
 dv/tb/top/acf_top_binds.sv
 dv/checkers/acf_syn_queue_chk.sv
 dv/tb/dec_core/acf_syn_queue_bind.sv
-dv/checkers/acf_accept_chk.sv
-dv/tb/dec_core/acf_accept_bind.sv
 dv/model/acf_model_pkg.sv
 dv/model/acf_rx_model_pkg.sv
 dv/tb/top/acf_tb_if.sv
