@@ -47,6 +47,9 @@ PNR_UTIL_acf_accept_fm_port := 20
 PNR_UTIL_acf_lane_read_mux := 7
 PNR_UTIL_acf_retire_scan := 9
 
+# Place the RAM macros by script, because the macro placer did not finish
+PNR_MACROS_acf_fm_bank := syn/pnr/macro_edge.tcl
+
 # Start the flow serially and without this make's flags, because its
 # floorplan rules fail under -j
 PNR_FLOW := MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk
@@ -174,6 +177,7 @@ pnr-%:
 	@echo "$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
 	TMPDIR=/tmp $(PNR_FLOW) UNIT=$* UNIT_PARAMS="$(PNR_PARAMS_$*)" \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+	  $(if $(PNR_MACROS_$*),MACRO_PLACEMENT_TCL=$(CURDIR)/$(PNR_MACROS_$*)) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* finish > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@echo "pnr: $* done"
