@@ -234,8 +234,18 @@ into the table below and fails on a missing or unparsed report.
 The clock is 3.0 ns. Every input has a maximum delay of 600 ps and a minimum
 of 20 ps, and every output a maximum of 600 ps and a minimum of 0 ps, which
 leaves 20% of the period to the neighbouring unit on each side. `rst_n` is
-timed like the other inputs, because it leaves the top's reset synchronizer on
-`clk`. Slack is taken after detailed routing with extracted parasitics, at the
+timed like the other inputs, because it leaves a reset stage on `clk`. The port
+delays are counted from the clock at one flop of the unit (`-reference_pin`),
+not from the clock port, because every input leaves a flop of a neighbouring
+unit and every output enters one, and those flops hang on the same balanced
+clock tree. Counted from the port, the unit's own clock insertion delay appears
+as a hold violation at every input register and reset pin. After clock tree
+synthesis that gave -320 ps of hold slack at the input registers of
+acf_lane_read_mux and -269 ps at those of acf_fm_bank, and the resizer
+stopped at its buffer limit (RSZ-0060) in both. Before clock tree synthesis
+both references give the same timing. The units of the table down to
+acf_align_fsm were routed with the delays counted from the clock port and
+have not been run again. Slack is taken after detailed routing with extracted parasitics, at the
 slow corner (WC: SS, 0.63 V, 100 C) and at the fast corner (BC: FF, 0.77 V,
 25 C). A unit is done when every net is routed, the router reports no DRC
 violation, and setup and hold slack are not negative at both corners. Cells
@@ -264,14 +274,15 @@ submodules of the receive deframer and the frame aligner.
 
 The units that are in the list but not in the table did not get through.
 The runs shared the 8 cores with other jobs at a load of 30 to 60, so each
-stage took several times its usual time.
+stage took several times its usual time. Slack after global routing is the
+worst of both corners with parasitics estimated from the global routes.
 
 | Unit | Furthest stage | Reason |
 |---|---|---|
-| acf_dec_lane, TAG_W 6 | detailed routing | not finished in the time available |
-| acf_retire_scan | global routing | not finished in the time available |
-| acf_lane_read_mux | clock tree synthesis | the resizer stops at its buffer limit (RSZ-0060) after 2,473 hold buffers, with -210 ps of hold slack left at the reset pins of the flops. The die is spread to 7% for 4,372 pins, so the clock tree arrives well after `rst_n` with its 20 ps minimum input delay |
-| acf_fm_bank | macro placement | `rtl_macro_placer` gave no result for its one macro after 86 minutes and was stopped |
+| acf_lane_read_mux | detailed routing | not finished in the time available. With the port delays counted from a flop of the unit, clock tree synthesis repairs hold with 1,025 buffers, and after global routing the unit has 13,372 cells, 1,354 ps of setup slack and 18 ps of hold slack |
+| acf_fm_bank | detailed routing | not finished in the time available. Its macro is placed at the lower left corner of the core by `syn/pnr/macro_edge.tcl`, mirrored so that its pins face the cells. After global routing the unit has 16,647 cells and one macro, 871 ps of setup slack and 22 ps of hold slack |
+| acf_dec_lane, TAG_W 6 | detailed routing | not finished in the time available, not run again |
+| acf_retire_scan | global routing | not finished in the time available, not run again |
 | acf_gen_buffer, acf_tx_framer, acf_delay_line | none | not run in the time available |
 
 The units above 40,000 cells in `make synth` have not been taken through the
@@ -306,7 +317,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not timed the whole hierarchy since the fixes of its failing paths | The last timing of the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros, OpenSTA in about 10 minutes and 20.5 GB) gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own and the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). The whole hierarchy was not timed again, because the machine could not give the 20.5 GB beside the test runs. The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
-| `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners. acf_dec_lane and acf_retire_scan have not reached the end of routing yet, acf_lane_read_mux stops in clock tree synthesis on hold at its reset pins, acf_fm_bank stops in macro placement, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason |
+| `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners, with the port delays counted from the clock port. The port delays are now counted from the clock at a flop of the unit, and with that acf_lane_read_mux and acf_fm_bank (its macro placed by script) pass clock tree synthesis and global routing with positive slack, but neither finished detailed routing in the time available. acf_dec_lane and acf_retire_scan have not reached the end of routing, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason |
 | Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). `make coverage` reports each with the tests that hit it, and `make cover-points` fails on one that no test hit and no exclusion names. CI runs `make coverage` only, because the whole list has not yet been run against the points. On the unit tests and decoding-core tests alone 37 of 42 cover properties were hit. The new tests `rx_bursts_w3` to `rx_bursts_w5`, which fill the empty bins of the cross of W with burst length, have not passed a full run yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
