@@ -279,8 +279,8 @@ worst of both corners with parasitics estimated from the global routes.
 
 | Unit | Furthest stage | Reason |
 |---|---|---|
-| acf_lane_read_mux | detailed routing | not finished in the time available. With the port delays counted from a flop of the unit, clock tree synthesis repairs hold with 1,025 buffers, and after global routing the unit has 13,372 cells, 1,354 ps of setup slack and 18 ps of hold slack |
-| acf_fm_bank | detailed routing | not finished in the time available. Its macro is placed at the lower left corner of the core by `syn/pnr/macro_edge.tcl`, mirrored so that its pins face the cells. After global routing the unit has 16,647 cells and one macro, 871 ps of setup slack and 22 ps of hold slack |
+| acf_lane_read_mux | detailed routing | stopped at 10% of the first iteration of the detailed router, with no violation so far, when the time ran out. With the port delays counted from a flop of the unit, clock tree synthesis repairs hold with 1,025 buffers, and after global routing the unit has 13,372 cells, 1,354 ps of setup slack and 18 ps of hold slack |
+| acf_fm_bank | detailed routing | stopped at 10% of the first iteration of the detailed router, with no violation so far, when the time ran out. Its macro is placed at the lower left corner of the core by `syn/pnr/macro_edge.tcl`, mirrored so that its pins face the cells. After global routing the unit has 16,647 cells and one macro, 871 ps of setup slack and 22 ps of hold slack |
 | acf_dec_lane, TAG_W 6 | detailed routing | not finished in the time available, not run again |
 | acf_retire_scan | global routing | not finished in the time available, not run again |
 | acf_gen_buffer, acf_tx_framer, acf_delay_line | none | not run in the time available |
