@@ -167,7 +167,7 @@ was changed for each before the RTL landed.
      - After ``rst_n`` the text did not say whether the receive input register is reset. If it is, the first word the aligner searches is the one received in the cycle the block leaves reset, and a marker starting in the word before is found one frame later than the text states.
      - Ambiguity
      - The receive input register is a data register without reset that loads in every cycle, so the first word searched is the one on ``rx_line_data`` in the cycle before the block leaves reset.
-     - ``rs_*`` and ``ln_rst_n*`` lock after ``rst_n`` against the aligner model at random offsets. A directed test with the marker in the word before the release and in the word of the release is not written yet
+     - ``rs_*`` and ``ln_rst_n*`` lock after ``rst_n`` against the aligner model at random offsets. ``cn_lock_rst_n_edge`` pulses ``rst_n`` six times and places the marker in the last word received in reset and in the first word searched, each within the word and across its end, and requires sync at the second marker from the first word searched
    * - RR-2
      - The conditions of Closing flips said a queue or bank "receives" closing groups. Counting only accepted groups, a third closing group deferred by the port limit of its syndrome queue met both conditions while the first was deferred by its bank.
      - Ambiguity

@@ -184,6 +184,7 @@ package acf_tb_rx_pkg;
     line_t tx_seen[int];
     line_t rx_sent[int];
     line_t rx_ring[RX_RING];
+    line_t replay[$];
     row_burst_t bursts[$];
     int burst_bits;
     int frame_counter;
@@ -252,6 +253,9 @@ package acf_tb_rx_pkg;
         @(negedge vif.clk);
         cycle = vif.cycle;
         sent  = vif.tx_line_data;
+
+        // Send recorded words in place of the transmitter while any are queued
+        if (replay.size() != 0) sent = replay.pop_front();
         if (keep_words) tx_seen[cycle] = sent;
         track_frame(sent, cycle);
         if (random_source) begin

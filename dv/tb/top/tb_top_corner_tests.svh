@@ -3,6 +3,7 @@
   localparam int HOLD_FRAMES = 210;
   localparam real HOLD_RATIO = 1.0e-2;
   localparam int OFFSET_REPORT_STEP = 128;
+  localparam int REPLAY_FRAMES = 6;
 
   acf_align_model lock_aligner;
 
@@ -237,6 +238,91 @@
                      "cycle %0d: STATUS 0x%08h after the noisy frames", last_access(), status));
   endtask
 
+  // Lock after rst_n with the marker in the last word ignored in reset or in the first
+  // word searched. The block leaves reset in cycle R, so the word of cycle R - 1 is the
+  // first searched and a marker starting in R - 2 is ignored, even where it runs on into
+  // R - 1. Every case expects sync at the second marker from R - 1 on.
+  task automatic test_cn_lock_rst_n_edge();
+    int leads[$];
+    int offsets[$];
+    int recorded;
+    line_t frames[$];
+    leads = '{0, 0, 0, 1, 1, 1};
+    offsets = '{0, LINE_W - OH_MARKER_W, LINE_W - OH_MARKER_W + 1 + line_random.below(OH_MARKER_W - 1),
+                0, line_random.below(LINE_W - OH_MARKER_W + 1), LINE_W - 1};
+    watchdog_cycles = (leads.size() * 4 + 16) * FRAME_WORDS;
+    start_link(line_random.below(LINE_W), 0.0);
+
+    // Record the transmitted line from the word before a marker on
+    line.keep_words = 1'b1;
+    env.wait_frames(REPLAY_FRAMES + 2);
+    line.keep_words = 1'b0;
+    recorded = -1;
+    foreach (line.marker_cycles[i]) begin
+      int marker;
+      marker = line.marker_cycles[i];
+      if (recorded < 0 && line.tx_seen.exists(marker - 1) &&
+          line.tx_seen.exists(marker + REPLAY_FRAMES * FRAME_WORDS - 1))
+        recorded = marker;
+    end
+    if (recorded < 0) env.abort("no marker with six recorded frames behind it");
+    for (int c = recorded - 1; c < recorded + REPLAY_FRAMES * FRAME_WORDS; c++)
+      frames.push_back(line.tx_seen[c]);
+    line.tx_seen.delete();
+    line.rx_sent.delete();
+
+    foreach (leads[i]) begin
+      int released;
+      int placed;
+      int first;
+      int lock_cycle;
+      int stop;
+      int out_of_frame;
+      string what;
+      logic [31:0] status;
+
+      // Pulse rst_n and queue the recorded frames from the first word after it
+      @(posedge vif.clk);
+      env.clock_reset.reset(3 + line_random.below(8));
+      channel.offset = offsets[i];
+      line.replay = frames;
+      if (leads[i] == 0) void'(line.replay.pop_front());
+      released = env.log.reset_release;
+      placed = released - 2 + leads[i];
+      what = $sformatf("marker in the word of cycle %0d at offset %0d, block out of reset in %0d",
+                       placed, offsets[i], released);
+      env.ctrl = '0;
+      wait_until_cycle(released);
+      env.report.check(line.marker_cycles[$] == placed, $sformatf(
+                       "%s: the marker was sent in cycle %0d", what, line.marker_cycles[$]));
+
+      // Sync at the second marker searched, within four frames. The markers are taken
+      // after the lock, since the line records each one only as it is sent.
+      wait_lock(6 * FRAME_WORDS, lock_cycle);
+      first = first_marker_from(released - 1);
+      env.report.check(lock_cycle >= first + FRAME_WORDS &&
+                       lock_cycle <= first + FRAME_WORDS + STATE_DELAY, $sformatf(
+                       "%s: sync seen at cycle %0d, expected at the marker of cycle %0d",
+                       what, lock_cycle, first + FRAME_WORDS));
+      env.report.check(lock_cycle >= 0 && lock_cycle <= first + LOCK_FRAMES * FRAME_WORDS,
+                       $sformatf("%s: no sync within %0d frames", what, LOCK_FRAMES));
+      env.report.note($sformatf("%s: first marker searched in cycle %0d, sync seen at %0d", what,
+                                first, lock_cycle));
+
+      // Hold sync over the next marker
+      stop = vif.cycle + FRAME_WORDS + STATE_DELAY;
+      out_of_frame = 0;
+      while (vif.cycle < stop) begin
+        env.apb.read(REG_STATUS, status);
+        if (status[1:0] != ALIGN_SYNC || !status[STATUS_IN_FRAME] || status[STATUS_LOF])
+          out_of_frame++;
+      end
+      env.report.check(out_of_frame == 0, $sformatf(
+                       "%s: %0d STATUS polls out of sync in the frame after the lock", what,
+                       out_of_frame));
+    end
+  endtask
+
   // Run a corner test by name
   task automatic run_corner_test(string name);
     case (name)
@@ -244,6 +330,7 @@
       "cn_marker_errors": test_cn_marker_errors();
       "cn_lock_all_offsets": test_cn_lock_all_offsets();
       "cn_lock_hold_1e-2": test_cn_lock_hold();
+      "cn_lock_rst_n_edge": test_cn_lock_rst_n_edge();
       default: $fatal(1, "tb_top: unknown test %s", name);
     endcase
   endtask
