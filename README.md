@@ -298,9 +298,10 @@ acf_gcc_rx_fifo did not finish in the time available.
 
 | Issue | Reason |
 |---|---|
-| The whole test list has not passed in one run since the last changes of the reset release, the update path, the flip map and the acceptance | A run of `.ci/run` from a clean clone found every top-level test and the window-memory tests failing in their first cycles: a reset stage whose input was low from power-up and never fell showed a released reset until the first clock edge, and the bound checkers fired on the random initial state. Each stage's output is now the AND of its flop and its input. A second clean-clone run with that fix passed `make lint`, `make elab`, `make formal` and 158 tests of the list, with four failures: `apb_regs` and `rx_srst` started their read in the first cycle after `rst_n` one cycle early for the three-cycle release (fixed in the tests, both then passed in a `make test` run with `TESTS` and `COVERAGE=0`), `rx_bursts_w4` (below), and `rs_random_5`, whose random initial state left the receive client adapter checker's own flag set before any reset edge (the checker is now also disabled while its reset is low, and `rs_random_5` then passed). In that run `make mutants` killed 27 rows, M28 among them, and reported M29 and M53 as gone because the GCC FIFO's lines had moved by seven. Their line numbers are corrected, and `make mutants` with `MUTANTS='M29|M53'` then killed both. The run had not reached `make coverage` when this was written |
+| The whole test list has not passed in one run since the last changes of the reset release, the update path, the flip map and the acceptance | A run of `.ci/run` from a clean clone found every top-level test and the window-memory tests failing in their first cycles: a reset stage whose input was low from power-up and never fell showed a released reset until the first clock edge, and the bound checkers fired on the random initial state. Each stage's output is now the AND of its flop and its input. A second clean-clone run with that fix passed `make lint`, `make elab`, `make formal` and 158 tests of the list, with four failures: `apb_regs` and `rx_srst` started their read in the first cycle after `rst_n` one cycle early for the three-cycle release (fixed in the tests, both then passed in a `make test` run with `TESTS` and `COVERAGE=0`), `rx_bursts_w4` (below), and `rs_random_5`, whose random initial state left the receive client adapter checker's own flag set before any reset edge (the checker is now also disabled while its reset is low, and `rs_random_5` then passed). In that run `make mutants` killed 27 rows, M28 among them, and reported M29 and M53 as gone because the GCC FIFO's lines had moved by seven. Their line numbers are corrected, and `make mutants` with `MUTANTS='M29|M53'` then killed both. The run had not reached `make coverage` when this was written. A later `make test` with coverage, on a machine at a load average of 20 to 30, took 65 minutes to build `tb_top` and was stopped before its top-level tests. Of its 66 unit tests, 60 passed, `frame_aligner_offsets`, `frame_aligner_noisy` and `frame_aligner_noisy_hard` were stopped by the 900 s wall-clock limit before they printed a result, and `dec_core_burst_16_adjacent_w2`, `dec_core_miscorrect_w2` and `dec_core_column_w2` had not run. `make coverage`, `make cover-points` and `make durations` have therefore not been run on a full list |
 | `make gls` has run only its X checks, on eight units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_tx` and `acf_line_stage` were not run. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
-| `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. No directed test yet places the marker in the word before the release of `rst_n` and in the word of the release (review case RR-1) |
+| `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. A later full run of `make test` was stopped before its top-level tests, and the regress ranges were not run. `cn_lock_offsets_0-47` passed once more with seed 103 (48 offsets, none locked on a marker sent before the release) on a `tb_top` built outside `make test` |
+| `cn_lock_rst_n_edge` is flagged known | The directed test of review case RR-1 places the marker in the last word received before the block leaves reset after `rst_n` and in the first word searched. Its first run (seed 105) failed on its own check, which looked up the expected marker before the line had sent it. The sync cycles it printed follow the interface specification in all six cases: with the marker in the word before the first word searched, sync was seen 646 cycles after that marker (the second marker after it, plus the status delay), and with the marker in the first word searched, 327 cycles after it. The check now looks the marker up after the lock, and that version has not been run |
 | `rx_bursts_w4` fails and is flagged known | The new test of row bursts of 16, 96 and 640 bits at W = 4 (seed 48) delivers GCC bytes that differ from the model from cycle 4,628 on (expected 0a, got d4, and the expected bytes appear six bytes early), while `rx_bursts_w3` and `rx_bursts_w5` pass. It was first run when this landed, with the top-level testbench of `make test` built with `COVERAGE=0`, and the cause, in the receive path or in the predictor of the GCC bytes, has not been found |
 | Closing flips beyond the conditions of the architecture document, section Closing flips, are still lost (AR-6) | Three closing groups in one backward syndrome queue or one flip-map bank in one issue cycle, or closing groups that fill a queue, defer flips into a block that has closed by the retry. No rule within the present queues and schedule avoids that. `dec_core_accept_w2` keeps its three such cases (4, 4 and 2 bits stay wrong, in the RTL and the model alike), and `rx_model_ratio_4e-3` defers one closing flip at W = 2 |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
