@@ -157,12 +157,14 @@ $(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl
 	@grep "^unit_sta:" $@
 
 # Check unit netlists for X out of reset in Icarus, and run a top-level test in
-# Verilator with each one in the RTL top in turn, outside CI
-GLS_UNITS ?= acf_ctl acf_iter_sched acf_out_seq acf_block_table acf_retire_scan \
-  acf_tx_framer acf_client_rx acf_rx_deframer acf_client_tx acf_line_stage
+# Verilator with the netlists of GLS_TOP_UNITS in the RTL top at once, outside CI
+GLS_TOP_UNITS ?= acf_ctl acf_iter_sched acf_out_seq acf_block_table acf_retire_scan \
+  acf_tx_framer acf_client_rx acf_rx_deframer acf_client_tx acf_line_stage \
+  acf_lane_read_mux acf_syn_queue acf_gen_buffer
+GLS_UNITS ?= $(GLS_TOP_UNITS) acf_fm_bank acf_delay_line
 gls: $(foreach unit,$(GLS_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
-	BUILD_DIR=$(BUILD_DIR)/gls SYN_DIR=$(SYN_DIR) GLS_UNITS="$(GLS_UNITS)" JOBS=$(JOBS) \
-	  dv/scripts/run_gls.sh
+	BUILD_DIR=$(BUILD_DIR)/gls SYN_DIR=$(SYN_DIR) GLS_UNITS="$(GLS_UNITS)" \
+	  GLS_TOP_UNITS="$(GLS_TOP_UNITS)" JOBS=$(JOBS) dv/scripts/run_gls.sh
 
 # Place and route units with the OpenROAD flow, each in its own folder
 pnr: $(addprefix pnr-,$(PNR_RUN))

@@ -9,8 +9,10 @@ syn_dir=${SYN_DIR:-build/synth}
 jobs=${JOBS:-3}
 test=${GLS_TEST:-rx_clean_w2}
 units=${GLS_UNITS:?GLS_UNITS names the units to check}
+top_units=${GLS_TOP_UNITS:-$units}
 steps=${GLS_STEPS:-x top}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+ram_model=dv/tb/gls/fakeram7_256x256.v
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$build_dir"
 results=$build_dir/results.txt
@@ -36,6 +38,13 @@ known[acf_iter_sched]="sched_core_flush sched_upd_slot sched_upd_retire sched_wi
 known[acf_out_seq]="seq_start seq_read_q"
 known[acf_block_table]="table_due table_waited"
 known[acf_retire_scan]="upd_window_scan"
+known[acf_lane_read_mux]="lane_in_valid_q1 lane_in_issue_q1"
+known[acf_syn_queue]="queue_occ"
+known[acf_gen_buffer]="gen_bank_count"
+known[acf_delay_line]="delay_buffer_valid delay_buffer_load"
+known[acf_out_merge]="window_ctl_corr_ones window_ctl_corr_zeros window_ctl_adjusting core_ctl_uncorr_valid core_ctl_uncorr_count"
+low[acf_out_merge]="core_ctl_uncorr_valid"
+known[acf_fm_bank]="bank_state bank_inflight bank_ram_en bank_ram_we"
 
 # Write Verilator models of the cells from the Liberty files, since Verilator
 # does not take the user-defined primitives of the PDK's Verilog models
@@ -71,8 +80,10 @@ x_check() {
   local unit=$1 netlist=$2 dir=$3
   python3 dv/scripts/gls_xcheck_tb.py --netlist "$netlist" --unit "$unit" --known "${known[$unit]}" \
     --low "${low[$unit]:-}" --high "${high[$unit]:-}" --out "$dir/tb_x.v" || return 2
-  iverilog -g2012 -s tb_gls_x -o "$dir/tb_x.vvp" "$dir/tb_x.v" "$netlist" "$cells"/*RVT*.v \
-    "$cells/empty.v" > "$dir/x_build.log" 2>&1 || return 2
+  local models=("$cells"/*RVT*.v "$cells/empty.v")
+  grep -q "^ *fakeram7_256x256 " "$netlist" && models+=("$ram_model")
+  iverilog -g2012 -s tb_gls_x -o "$dir/tb_x.vvp" "$dir/tb_x.v" "$netlist" "${models[@]}" \
+    > "$dir/x_build.log" 2>&1 || return 2
   timeout 1800 vvp -n "$dir/tb_x.vvp" > "$dir/x_run.log" 2>&1 || return 2
   grep -q "^tb_gls_x: PASS$" "$dir/x_run.log" && return 0
   grep -q "^tb_gls_x: FAIL$" "$dir/x_run.log" && return 1
@@ -113,50 +124,75 @@ for unit in ${units_x-$units}; do
   echo "$unit xcheck $verdict $((SECONDS - started))" >> "$results"
 done
 
-# Top-level test in Verilator with one unit's netlist at a time in the RTL top
-[[ " $steps " == *" top "* ]] || units_top=""
-for unit in ${units_top-$units}; do
-  netlist=$syn_dir/$unit/${unit}_syn.v
-  dir=$build_dir/$unit
-  started=$SECONDS
-  verdict=FAIL
-  rtl_file=$(grep -l -E "^module $unit( |\$|\()" $(grep -v '^-' rtl/acf.f))
-  if [[ ! -s $netlist || -z "$rtl_file" ]]; then
-    echo "run_gls: $unit has no netlist or no RTL file"
-    echo "$unit $test FAIL 0" >> "$results"
-    continue
-  fi
+# Build tb_top with the netlists of the given units in place of their RTL and
+# run the test on it: 0 when it passes, 1 when it fails, 2 when it cannot run
+top_test() {
+  local dir=$1
+  shift
+  local unit rtl_file netlist
+  local skip=() netlists=() defines=()
+  mkdir -p "$dir"
+  for unit in "$@"; do
+    netlist=$syn_dir/$unit/${unit}_syn.v
+    rtl_file=$(grep -l -E "^module $unit( |\$|\()" $(grep -v '^-' rtl/acf.f))
+    if [[ ! -s $netlist || -z "$rtl_file" ]]; then
+      echo "run_gls: $unit has no netlist or no RTL file"
+      return 2
+    fi
+    skip+=("$rtl_file")
+    netlists+=("$netlist")
+    [[ $unit == acf_ctl ]] && defines=(+define+ACF_GLS_CTL)
+  done
+
+  # Drop the RTL of the units and the checkers bound into them
   {
-    grep -vx "$rtl_file" rtl/acf.f
-    echo "$netlist"
+    grep -vxF -f <(printf '%s\n' "${skip[@]}") rtl/acf.f
+    printf '%s\n' "${netlists[@]}"
     echo "$cell_models"
+    grep -q "^ *fakeram7_256x256 " "${netlists[@]}" && echo "$ram_model"
     while read -r line; do
-      if [[ -f $line ]] && grep -q "^bind $unit " "$line"; then
+      if [[ -f $line ]] && grep -qE "^bind ($(IFS='|'; echo "$*")) " "$line"; then
         continue
       fi
       [[ "$line" == "-f rtl/acf.f" ]] || echo "$line"
     done < dv/tb/top/files.f
   } > "$dir/files.f"
-  defines=()
-  [[ $unit == acf_ctl ]] && defines=(+define+ACF_GLS_CTL)
-  echo "run_gls: $unit: building tb_top with $netlist in place of $rtl_file"
+
+  echo "run_gls: building tb_top with the netlists of $*"
   rm -f "$dir/obj/Vtb_top"
-  if verilator "${verilator_flags[@]}" "${defines[@]}" -j "$jobs" --top-module tb_top \
+  if ! verilator "${verilator_flags[@]}" "${defines[@]}" -j "$jobs" --top-module tb_top \
       -Mdir "$dir/obj" -o Vtb_top -f "$dir/files.f" > "$dir/build.log" 2>&1; then
-    echo "run_gls: $unit: running $test"
-    timeout 3600 "$dir/obj/Vtb_top" +verilator+rand+reset+2 $test_args > "$dir/$test.log" 2>&1
-    rc=$?
-    if [[ $rc -eq 0 ]] && grep -Eq ': [1-9][0-9]* passed, 0 failed$' "$dir/$test.log"; then
-      verdict=PASS
-    fi
-    tail -n 2 "$dir/$test.log"
-  else
-    echo "run_gls: $unit: build failed, see $dir/build.log"
+    echo "run_gls: build failed, see $dir/build.log"
     tail -n 10 "$dir/build.log"
+    return 2
   fi
-  echo "run_gls: $unit: $test $verdict in $((SECONDS - started)) s"
-  echo "$unit $test $verdict $((SECONDS - started))" >> "$results"
-done
+  echo "run_gls: built in $((SECONDS - started)) s, running $test"
+  timeout 3600 "$dir/obj/Vtb_top" +verilator+rand+reset+2 $test_args > "$dir/$test.log" 2>&1
+  local rc=$?
+  tail -n 2 "$dir/$test.log"
+  [[ $rc -eq 0 ]] && grep -Eq ': [1-9][0-9]* passed, 0 failed$' "$dir/$test.log" && return 0
+  return 1
+}
+
+# Top-level test in Verilator with every unit's netlist in the RTL top at once
+if [[ " $steps " == *" top "* ]]; then
+  started=$SECONDS
+  verdict=FAIL
+  top_test "$build_dir/top" $top_units && verdict=PASS
+  echo "run_gls: all units together: $test $verdict in $((SECONDS - started)) s"
+  echo "together $test $verdict $((SECONDS - started))" >> "$results"
+fi
+
+# The same with one unit's netlist at a time
+if [[ " $steps " == *" each "* ]]; then
+  for unit in ${GLS_EACH_UNITS:-$top_units}; do
+    started=$SECONDS
+    verdict=FAIL
+    top_test "$build_dir/$unit/top" "$unit" && verdict=PASS
+    echo "run_gls: $unit: $test $verdict in $((SECONDS - started)) s"
+    echo "$unit $test $verdict $((SECONDS - started))" >> "$results"
+  done
+fi
 
 # Summary: unit, check, verdict, seconds
 echo "run_gls: results"
