@@ -157,11 +157,13 @@ $(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl
 	@grep "^unit_sta:" $@
 
 # Check unit netlists for X out of reset in Icarus, and run a top-level test in
-# Verilator with the netlists of GLS_TOP_UNITS in the RTL top at once, outside CI
+# Verilator with the netlists of GLS_TOP_UNITS in the RTL top at once, outside
+# CI. The units over 30,000 cells are checked for X only, because with them the
+# top-level testbench did not finish building here.
 GLS_TOP_UNITS ?= acf_ctl acf_iter_sched acf_out_seq acf_block_table acf_retire_scan \
-  acf_tx_framer acf_client_rx acf_rx_deframer acf_client_tx acf_line_stage \
   acf_lane_read_mux acf_syn_queue acf_gen_buffer
-GLS_UNITS ?= $(GLS_TOP_UNITS) acf_fm_bank acf_delay_line
+GLS_UNITS ?= $(GLS_TOP_UNITS) acf_tx_framer acf_client_rx acf_rx_deframer acf_client_tx \
+  acf_line_stage acf_fm_bank acf_delay_line
 gls: $(foreach unit,$(GLS_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
 	BUILD_DIR=$(BUILD_DIR)/gls SYN_DIR=$(SYN_DIR) GLS_UNITS="$(GLS_UNITS)" \
 	  GLS_TOP_UNITS="$(GLS_TOP_UNITS)" JOBS=$(JOBS) dv/scripts/run_gls.sh

@@ -61,7 +61,7 @@ and the Python packages and runs everything that CI runs.
 | `make vectors` | Regenerates the galois vectors in `dv/tests/cases/` |
 | `make unit-synth UNIT=... UNIT_LIST=...` | Synthesizes one unit for ASAP7 at the slow corner and times it at 3.0 ns |
 | `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times each at 3.0 ns. The top's timing takes about 20.5 GB. Outside CI |
-| `make gls` | Gate-level checks of the unit netlists of `make synth`, outside CI. The whole netlist (5.6 million cells) does not fit in a simulator here, so each unit of `GLS_UNITS` is checked on its own. Icarus runs the unit netlist with the PDK's cell models from X, asserts and releases `rst_n` with random inputs, and checks that the outputs listed in `dv/scripts/run_gls.sh` are never X and that `pready`, the ready and valid outputs and `irq` are low in reset. Verilator then runs `rx_clean_w2` with that one unit's netlist in place of its RTL in the top, with cell models written from the Liberty files. `GLS_STEPS=x` runs the X checks only |
+| `make gls` | Gate-level checks of the unit netlists of `make synth`, outside CI. The whole netlist (5.6 million cells) does not fit in a simulator here. Icarus runs each netlist of `GLS_UNITS` on its own with the PDK's cell models from X, asserts and releases `rst_n` with random inputs, and checks that the outputs listed in `dv/scripts/run_gls.sh` are never X and that `pready`, the ready and valid outputs and `irq` are low in reset. Verilator then builds `tb_top` with the netlists of every unit of `GLS_TOP_UNITS` in place of their RTL at once, with cell models written from the Liberty files, and runs `rx_clean_w2`. The RAM macros are simulated with `dv/tb/gls/fakeram7_256x256.v`. `GLS_STEPS=x` runs the X checks only, and `GLS_STEPS=each` builds `tb_top` once for each unit of `GLS_TOP_UNITS` (or of `GLS_EACH_UNITS`) |
 | `make pnr UNIT=...` | Places and routes one unit with the OpenROAD flow in `build/pnr/<unit>/`. Without `UNIT` it runs the Makefile's list of units and prints the layout table. Needs OpenROAD-flow-scripts in `$FLOW_HOME`. Outside CI |
 
 The test command is `make test`.
@@ -174,21 +174,41 @@ deferred lane at every W (`rx_model_burst_*`, `rx_model_column_16`,
 Nearly every new deferral comes from the limit of two groups per syndrome
 queue and cycle.
 
-Gate-level X checks out of reset (`make gls` with `GLS_STEPS=x`), each unit's
-netlist rebuilt by `make synth`'s rule from this RTL, 8 cycles in reset and 200
-after release with random inputs. A scratch copy of the `acf_ctl` netlist with
-every reset pin tied off fails the same check, with 1,109 errors.
+Gate-level checks (`make gls`), with every netlist rebuilt by `make synth`'s
+unit rule from this RTL. The X check runs 8 cycles in reset and 200 after
+release with random inputs. A scratch copy of the `acf_ctl` netlist with every
+reset pin tied off fails the same check, with 1,109 errors. The top-level run
+builds `tb_top` with the netlists of the units marked below in place of their
+RTL at once (142,508 cell instances, 96,128 of them in the 128 syndrome
+queues), and `rx_clean_w2` compares every client word with the model, as in
+the RTL runs. That build was still compiling its C++ when this was written,
+after about 40 minutes at a load average of about 33, so no top-level run with
+a netlist has passed yet.
 
-| Unit | Cells | Outputs checked | X check |
-|---|---|---|---|
-| acf_ctl | 4,664 | `pready`, `pslverr`, `irq`, `prdata`, soft resets, mode, W, BDI | pass, `pready` high from the first edge after release |
-| acf_iter_sched | 506 | every output | pass |
-| acf_out_seq | 768 | every output | pass |
-| acf_block_table | 701 | every output | pass |
-| acf_retire_scan | 6,031 | every output | pass |
-| acf_tx_framer | 32,344 | `s_gcc_tready` | pass |
-| acf_client_rx | 80,042 | `m_client_tvalid` | pass |
-| acf_rx_deframer | 63,467 | `m_gcc_tvalid` and the status and event outputs to the control unit | pass |
+| Unit | Cells | Outputs checked | X check | In `tb_top` |
+|---|---|---|---|---|
+| acf_ctl | 4,678 | `pready`, `pslverr`, `irq`, `prdata`, soft resets, mode, W, BDI | pass, `pready` high from the first edge after release | yes |
+| acf_iter_sched | 525 | every output but `sched_upd_forming` | pass | yes |
+| acf_out_seq | 768 | `seq_start`, `seq_read_q` | pass | yes |
+| acf_block_table | 701 | `table_due`, `table_waited` | pass | yes |
+| acf_retire_scan | 6,031 | `upd_window_scan` | pass | yes |
+| acf_lane_read_mux | 3,880 | `lane_in_valid_q1`, `lane_in_issue_q1` | pass | yes |
+| acf_syn_queue | 751 | `queue_occ` | pass | yes, all 128 |
+| acf_gen_buffer | 29,797 | `gen_bank_count` | pass | yes |
+| acf_tx_framer | 32,344 | `s_gcc_tready` | pass | no |
+| acf_client_tx | 91,878 | `s_client_tready`, `client_ctl_underrun`, `client_ctl_drop_count`, `client_ctl_frame_end` | pass | no |
+| acf_line_stage | 63,272 | `line_ctl_prbs_err` | pass | no |
+| acf_rx_deframer | 63,467 | `m_gcc_tvalid` and the status and event outputs to the control unit | pass | no |
+| acf_client_rx | 80,042 | `m_client_tvalid` | pass | no |
+| acf_fm_bank | 10,706 and one RAM macro | `bank_state`, `bank_inflight`, `bank_ram_en`, `bank_ram_we` | pass | no |
+
+The RAM model replaces the word on a write and holds `rd_out` while `ce_in` is
+low. The PDK's own model ORs the write data into the old word and drives X when
+not enabled. The X check of `acf_fm_bank` also passes with the PDK's model
+(its timing block removed, which Icarus cannot parse), because none of the
+checked outputs depends on the read data. The X check of
+`acf_delay_line` has not been run, because its netlist was not built in the
+time available.
 
 Closing flips, the slot-0 flips into the block that closes after slot 0, rank
 first in the flip-map queues, and in slot 0 a forward word leaves one entry of
@@ -299,7 +319,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 | Issue | Reason |
 |---|---|
 | The whole test list has not passed in one run since the last changes of the reset release, the update path, the flip map and the acceptance | A run of `.ci/run` from a clean clone found every top-level test and the window-memory tests failing in their first cycles: a reset stage whose input was low from power-up and never fell showed a released reset until the first clock edge, and the bound checkers fired on the random initial state. Each stage's output is now the AND of its flop and its input. A second clean-clone run with that fix passed `make lint`, `make elab`, `make formal` and 158 tests of the list, with four failures: `apb_regs` and `rx_srst` started their read in the first cycle after `rst_n` one cycle early for the three-cycle release (fixed in the tests, both then passed in a `make test` run with `TESTS` and `COVERAGE=0`), `rx_bursts_w4` (below), and `rs_random_5`, whose random initial state left the receive client adapter checker's own flag set before any reset edge (the checker is now also disabled while its reset is low, and `rs_random_5` then passed). In that run `make mutants` killed 27 rows, M28 among them, and reported M29 and M53 as gone because the GCC FIFO's lines had moved by seven. Their line numbers are corrected, and `make mutants` with `MUTANTS='M29|M53'` then killed both. The run had not reached `make coverage` when this was written |
-| `make gls` has run only its X checks, on eight units | On a loaded 8-core machine the top-level testbench took over 90 minutes to compile, so the Verilator run of `rx_clean_w2` with a unit netlist in the top was started for `acf_ctl` and stopped during elaboration, which had reported no error. The X checks of `acf_client_tx` and `acf_line_stage` were not run. The units with RAM macros (delay line, flip map) need a behavioural model of `fakeram7_256x256` first, because the PDK's model ORs write data into the word and returns X when not enabled. The largest units (encoder, aligner, syndrome generator, update path, flip map) are not in `GLS_UNITS` |
+| `make gls` runs its top-level test with eight of the unit netlists | The build of `tb_top` with the eight netlists of `GLS_TOP_UNITS` had not finished when this was written, so `rx_clean_w2` has not run on it. With the 13 netlists under 100,000 cells swapped in together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes at a load average of about 33 on 8 cores, and it turns `acf_line_stage` alone (63,272 cells) into 47 MB of C++. The transmit framer, both client adapters, the deframer and the line stage are therefore checked for X only, and none of them has been run in `tb_top` on its own (`GLS_STEPS=each`) yet. The X check of `acf_delay_line` has not been run, because its netlist was not available. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS` |
 | `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. No directed test yet places the marker in the word before the release of `rst_n` and in the word of the release (review case RR-1) |
 | `rx_bursts_w4` fails and is flagged known | The new test of row bursts of 16, 96 and 640 bits at W = 4 (seed 48) delivers GCC bytes that differ from the model from cycle 4,628 on (expected 0a, got d4, and the expected bytes appear six bytes early), while `rx_bursts_w3` and `rx_bursts_w5` pass. It was first run when this landed, with the top-level testbench of `make test` built with `COVERAGE=0`, and the cause, in the receive path or in the predictor of the GCC bytes, has not been found |
 | Closing flips beyond the conditions of the architecture document, section Closing flips, are still lost (AR-6) | Three closing groups in one backward syndrome queue or one flip-map bank in one issue cycle, or closing groups that fill a queue, defer flips into a block that has closed by the retry. No rule within the present queues and schedule avoids that. `dec_core_accept_w2` keeps its three such cases (4, 4 and 2 bits stay wrong, in the RTL and the model alike), and `rx_model_ratio_4e-3` defers one closing flip at W = 2 |
