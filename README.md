@@ -354,5 +354,5 @@ acf_gcc_rx_fifo did not finish in the time available.
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
 | TX_SRST does not restart the line PRBS generator or the error insertion | The interface specification holds both in reset while TX_SRST is set. The line stage only restarts them when they are switched on or the gap changes, and it drops even that restart when it falls in TX_SRST, because no word is sent then. After the release the generator and the group count go on from their state before the reset. This was found by reading the line stage for the M26 miter, and no test covers it yet |
-| `.ci/run` has not been timed since its steps were reordered | The last timed run took 2,227 s (about 37 minutes) and about 189 CPU minutes on 8 cores, against the aim of half an hour, and about 100 minutes on 2 cores. Since then the unit tests run while the top-level testbench builds, the tests run longest first once `make durations` has written `dv/tests/durations.txt`, the mutants take the unmutated verdicts from the test run and use every core, and M39 is caught by the control unit's own tests. The runs made since shared the machine with other builds at a load average of 10 to 60, so their times are not figures of `.ci/run`. |
+| `.ci/run` misses the aim of half an hour on 8 cores and the two-hour limit on 2 cores | A clean-clone `.ci/run` with an empty HOME, on a quiet 8-core machine before the closing store was added, passed in 2,346 s (39 minutes). On 2 cores (`taskset -c 6,7`, clean clone, empty HOME) it ran for 7,091 s (1 hour 58 minutes) and was stopped with 137 of the 171 tests done, while the other 6 cores ran syntheses, layouts and testbench builds at a load average of 20 to 40. By then the top-level testbench had taken 2,069 s to build, the 137 tests 9,122 s of run time, and `make mutants` 4,237 s for its 29 rows (all killed), one row at a time. `make elab` was killed by the kernel for lack of memory in that run, so it is not a valid run of the checks, and its times are upper bounds for a quiet machine. The durations file that orders the tests longest first and the mutants shortest catching test first has not been written, because no full list has run since it was added. The largest shares are the 11 mutant rows whose catching tests need the top-level testbench, each of which verilates `tb_top` again, and the top-level tests themselves |
 | The acceptance proofs have not finished, and the acceptance checker is not bound in simulation | `make formal-open` runs the two request stages and the acceptance cycle at 4 lanes, reading package copies written by `dv/formal/small_pkg.py`, in two jobs, `acf_accept` (syndrome queues, room, deferred lanes) and `acf_accept_masks` (flip-map masks). Neither has finished on the shared machine: k-induction of depth 2 with Yices passed its base cases but had not closed after 30 minutes, and PDR had proved two of the five properties of `acf_accept` (`eligible_ok`, `deferred_ok`) when it was stopped. Both jobs are therefore kept out of `make formal` (`dv/formal/open_jobs.txt`). The planted faults F7 and F8 were each caught by a bounded run of depth 4. The checker `acf_accept_chk` holds the same properties as concurrent assertions. Bound in the decoding-core testbench before the closing store was added, it held in `dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and `dec_core_burst_16_adjacent_w2`, and `dec_core_wseq_6-2` ran into the 900 s wall-clock limit of that run on a loaded machine with no assertion reported. The checker now takes the stored flips as not deferred, but it has not been run since, and its cost in simulation is not measured, so it is bound in no testbench of `make test` yet, only in the proof harness. The acceptance is checked against the model in every cycle of the `dec_core_*` tests |
