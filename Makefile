@@ -27,6 +27,14 @@ SYN_BOXES_acf_accept_rank := acf_accept_syn_mux acf_accept_fm_mux
 SYN_BOXES_acf_accept := acf_accept_word_mask acf_accept_fm_port
 SYN_BOXES_acf_flip_map := acf_fm_bank
 syn_boxes = $(foreach box,$(SYN_BOXES_$(1)),$(SYN_DIR)/$(box)/$(box)_syn.v)
+
+# Units that the top instantiates, each timed there through a model of its
+# port paths. A unit with flops whose interface logic exceeds SYN_ILM_CELLS
+# gets an extracted timing model instead of the netlist of that logic.
+SYN_TOP_UNITS := $(filter-out $(foreach unit,$(SYN_UNITS),$(SYN_BOXES_$(unit))),$(SYN_UNITS))
+SYN_MODELS := $(foreach unit,$(SYN_TOP_UNITS),$(SYN_DIR)/$(unit)/$(unit)_model.txt)
+SYN_TOP_NETLIST := $(SYN_DIR)/$(TOP)/$(TOP)_syn.v
+SYN_ILM_CELLS ?= 40000
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
@@ -62,7 +70,7 @@ endif
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage cover-points durations regress elab formal formal-faults vectors mutants mutant-equiv unit-synth synth gls pnr pnr-report clean
+.PHONY: all lint test coverage cover-points durations regress elab formal formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report clean
 
 all: lint elab test
 
@@ -129,15 +137,43 @@ unit-synth: $(call syn_boxes,$(UNIT))
 	UNIT=$(UNIT) UNIT_BOXES="$(call syn_boxes,$(UNIT))" \
 	  sta -no_splash -exit syn/unit_sta.tcl | tee $(BUILD_DIR)/syn/$(UNIT)/sta.log
 
-# Synthesize the whole design for ASAP7 with its RAM macros and time it at the top
-synth: $(SYN_TIMING)
-	@mkdir -p $(SYN_DIR)/$(TOP)
+# Synthesize the whole design for ASAP7 with its RAM macros, time every unit
+# on its own and the top over the units' interface logic models
+synth: $(SYN_TIMING) $(SYN_MODELS) $(SYN_TOP_NETLIST)
+	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_MODELS="$(SYN_MODELS)" \
+	  sta -no_splash -exit syn/top_sta.tcl > $(SYN_DIR)/$(TOP)/sta.log
+	syn/synth_report.py $(SYN_DIR) $(TOP) $(SYN_UNITS)
+
+# Time the whole flat hierarchy at the top, which needs about 20.5 GB
+synth-flat: $(SYN_TIMING) $(SYN_TOP_NETLIST)
 	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
-	  yosys -q -l $(SYN_DIR)/$(TOP)/synth.log -c syn/unit_synth.tcl
-	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
-	  sta -no_splash -exit syn/unit_sta.tcl > $(SYN_DIR)/$(TOP)/sta.log
-	@grep -h "^unit_sta:" $(SYN_TIMING) $(SYN_DIR)/$(TOP)/sta.log
-	@sed -n '/^Endpoint/,/^$$/p' $(SYN_DIR)/$(TOP)/sta.log
+	  sta -no_splash -exit syn/unit_sta.tcl > $(SYN_DIR)/$(TOP)/sta_flat.log
+	@grep -h "^unit_sta:" $(SYN_DIR)/$(TOP)/sta_flat.log
+	@sed -n '/^Endpoint/,/^$$/p' $(SYN_DIR)/$(TOP)/sta_flat.log
+
+# Map the top with the units as black boxes
+$(SYN_TOP_NETLIST): $(SYN_NETLISTS) $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl
+	@mkdir -p $(@D)
+	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(SYN_NETLISTS)" \
+	  yosys -q -l $(@D)/synth.log -c syn/unit_synth.tcl
+
+# Keep the paths between a unit's ports and its first and last flops, as
+# logic or, above the size limit, as a timing model
+$(SYN_DIR)/%_model.txt: $(SYN_DIR)/%_syn.v syn/unit_ilm.tcl syn/unit_etm.tcl
+	$(SYN_ENV) UNIT=$(*F) UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(call syn_boxes,$(*F))" \
+	  yosys -q -l $(@D)/ilm.log -c syn/unit_ilm.tcl
+	@grep "^unit_ilm: .* cells" $(@D)/ilm.log
+	@read flops kept < <(sed -n 's/^unit_ilm: [^,]*, [0-9]* cells, \([0-9]*\) flops .* \([0-9]*\) kept with .*/\1 \2/p' $(@D)/ilm.log); \
+	if [ -z "$$kept" ]; then echo "unit_ilm: no model size in $(@D)/ilm.log"; exit 1; fi; \
+	if [ $$flops -eq 0 ] || [ $$kept -le $(SYN_ILM_CELLS) ]; then \
+	  echo $(@D)/$(*F)_ilm.v > $@; \
+	else \
+	  echo "unit_etm: $(*F) keeps $$kept cells, writing a timing model"; \
+	  $(SYN_ENV) UNIT=$(*F) UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(call syn_boxes,$(*F))" \
+	    sta -no_splash -exit syn/unit_etm.tcl > $(@D)/etm.log && \
+	  grep -q "^unit_etm: wrote" $(@D)/etm.log && echo $(@D)/$(*F)_etm.lib > $@; \
+	fi
+	@echo "unit_model: $(*F) through $$(cat $@)"
 
 # Synthesize one unit of make synth
 $(SYN_DIR)/%_syn.v: $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl
