@@ -138,14 +138,14 @@ unit-synth: $(call syn_boxes,$(UNIT))
 	  sta -no_splash -exit syn/unit_sta.tcl | tee $(BUILD_DIR)/syn/$(UNIT)/sta.log
 
 # Synthesize the whole design for ASAP7 with its RAM macros, time every unit
-# on its own and the top over the units' interface logic models
+# on its own and the top over models of the units' port paths
 synth: $(SYN_TIMING) $(SYN_MODELS) $(SYN_TOP_NETLIST)
 	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_MODELS="$(SYN_MODELS)" \
 	  sta -no_splash -exit syn/top_sta.tcl > $(SYN_DIR)/$(TOP)/sta.log
 	syn/synth_report.py $(SYN_DIR) $(TOP) $(SYN_UNITS)
 
 # Time the whole flat hierarchy at the top, which needs about 20.5 GB
-synth-flat: $(SYN_TIMING) $(SYN_TOP_NETLIST)
+synth-flat: $(SYN_NETLISTS) $(SYN_TOP_NETLIST)
 	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
 	  sta -no_splash -exit syn/unit_sta.tcl > $(SYN_DIR)/$(TOP)/sta_flat.log
 	@grep -h "^unit_sta:" $(SYN_DIR)/$(TOP)/sta_flat.log

@@ -60,7 +60,8 @@ and the Python packages and runs everything that CI runs.
 | `make mutant-equiv` | Proves each mutant of `dv/mutants/waived.tsv` equivalent to the original RTL with a SymbiYosys miter. Outside CI, and it fails for M26 so far |
 | `make vectors` | Regenerates the galois vectors in `dv/tests/cases/` |
 | `make unit-synth UNIT=... UNIT_LIST=...` | Synthesizes one unit for ASAP7 at the slow corner and times it at 3.0 ns |
-| `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros, then the top with the units as black boxes, and times each at 3.0 ns. The top's timing takes about 20.5 GB. Outside CI |
+| `make synth` | Synthesizes every unit once for ASAP7 with the SRAM macros and times it on its own at 3.0 ns, then maps the top with the units as black boxes and times it over a model of each unit's port paths. It prints the table of units and the worst endpoint groups of the top, and fails if a timing log is missing or unparsed or a slack is negative. Outside CI |
+| `make synth-flat` | Times the whole flat hierarchy at the top from the netlists of `make synth`. It needs about 20.5 GB. Outside CI |
 | `make gls` | Gate-level checks of the unit netlists of `make synth`, outside CI. The whole netlist (5.6 million cells) does not fit in a simulator here, so each unit of `GLS_UNITS` is checked on its own. Icarus runs the unit netlist with the PDK's cell models from X, asserts and releases `rst_n` with random inputs, and checks that the outputs listed in `dv/scripts/run_gls.sh` are never X and that `pready`, the ready and valid outputs and `irq` are low in reset. Verilator then runs `rx_clean_w2` with that one unit's netlist in place of its RTL in the top, with cell models written from the Liberty files. `GLS_STEPS=x` runs the X checks only |
 | `make pnr UNIT=...` | Places and routes one unit with the OpenROAD flow in `build/pnr/<unit>/`. Without `UNIT` it runs the Makefile's list of units and prints the layout table. Needs OpenROAD-flow-scripts in `$FLOW_HOME`. Outside CI |
 
@@ -100,18 +101,18 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 
 | Unit | Target | Instances | Cells | Flops | Macros | Worst slack at 3.0 ns (ps) |
 |---|---|---|---|---|---|---|
-| acf_ctl | `make synth` | 1 | 4,633 | 805 | 0 | 1,669 |
+| acf_ctl | `make synth` | 1 | 4,678 | 806 | 0 | 1,679 |
 | acf_client_tx | `make synth` | 1 | 91,878 | 15,492 | 0 | 2,391 |
 | acf_tx_framer | `make synth` | 1 | 32,344 | 7,902 | 0 | 2,146 |
 | acf_stc_encoder | `make synth` | 1 | 314,998 | 48,950 | 0 | 2,238 |
 | acf_line_stage | `make synth` | 1 | 63,272 | 5,999 | 0 | 1,246 |
-| acf_frame_aligner | `make synth` | 1 | 196,583 | 9,160 | 0 | 1,721 |
+| acf_frame_aligner | `make synth` | 1 | 196,403 | 9,160 | 0 | 1,694 |
 | acf_syn_gen | `make synth` | 1 | 317,524 | 46,464 | 0 | 2,253 |
-| acf_iter_sched | `make synth` | 1 | 506 | 71 | 0 | 2,217 |
+| acf_iter_sched | `make synth` | 1 | 525 | 71 | 0 | 2,178 |
 | acf_set_mem | `make synth` | 7 | 164,685 | 23,040 | 0 | 2,400 |
 | acf_lane_read_mux | `make synth` | 1 | 3,880 | 551 | 0 | 2,610 |
 | acf_dec_lane, five stages | `make synth` | 16 | 19,946 | 377 | 0 | 1,672 |
-| acf_accept_group | `make synth` | 1 | 229,494 | 6,134 | 0 | 1,909 |
+| acf_accept_group | `make synth` | 1 | 229,885 | 6,134 | 0 | 1,942 |
 | acf_accept_rank, without its port selections | `make synth` | 1 | about 161,000 | 20,257 | 0 | 1,507 |
 | acf_accept_syn_mux | `make synth` | 256 | 1,144 | 0 | 0 | 2,703 |
 | acf_accept_fm_mux | `make synth` | 160 | 457 | 0 | 0 | 2,720 |
@@ -120,6 +121,7 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | acf_accept_fm_port | `make synth` | 160 | 366 | 0 | 0 | 2,737 |
 | acf_syn_queue | `make synth` | 128 | 751 | 155 | 0 | 2,552 |
 | acf_gen_buffer | `make synth` | 1 | 29,797 | 5,376 | 0 | 2,445 |
+| acf_set_write | `make synth` | 1 | not run yet | | | |
 | acf_retire_scan | `make synth` | 1 | 6,031 | 16 | 0 | 839 |
 | acf_block_table | `make synth` | 1 | 701 | 126 | 0 | 2,551 |
 | acf_out_seq | `make synth` | 1 | 768 | 105 | 0 | 2,256 |
@@ -129,12 +131,28 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | acf_out_merge | `make synth` | 1 | 71,792 | 17,463 | 0 | 1,483 |
 | acf_rx_deframer | `make synth` | 1 | 63,467 | 13,697 | 0 | 1,955 |
 | acf_client_rx | `make synth` | 1 | 80,042 | 5,077 | 0 | 2,095 |
-| acf_top, own logic with the units above as black boxes | `make synth` | 1 | 92,159 | 613 | 0 | see below |
-| acf_top, the whole hierarchy | `make synth` | 1 | 5,588,817 | 517,788 | 120 | -119,305 |
+| acf_top, own logic with the units above as black boxes | `make synth` | 1 | 4,159 | 614 | 0 | see below |
+| acf_top over the unit models | `make synth` | 1 | not run yet | | | |
 
 Each unit is synthesized once with the others as black boxes and timed on
-its own with its ports at zero delay, so a path that crosses units is not in
-these figures. The ranking stage and the acceptance cycle route their queue
+its own with its ports at zero delay. The top is then timed with each unit
+replaced by a model of its port paths: the cells from its inputs to its first
+flops and from its last flops to its outputs, with the clock pins of those
+flops and every other load of the nets they drive. Every path of the design
+either runs between two flops of one unit, where the unit's own timing covers
+it, or passes a unit port, where the top's timing covers it, so the two
+together time every path. A unit with flops whose model would exceed 40,000
+cells (`SYN_ILM_CELLS`) is replaced by a Liberty timing model from OpenSTA's
+`write_timing_model` instead, because in the register files and the request
+stages the logic between the ports and the flops is nearly the whole unit
+(163,933 of 164,685 cells in `acf_set_mem`, all of `acf_accept_group`). The
+asynchronous reset and set pins are not timed before placement, because the
+reset nets are buffered only in layout. Every other check is timed. `make
+synth` prints the table of units and the worst endpoints of the top grouped by
+register, and fails if a timing log is missing or unparsed or a slack is
+negative.
+
+The ranking stage and the acceptance cycle route their queue
 ports through small selection modules, which `make synth` maps once each. With
 them the ranking stage has 526,994 cells and the acceptance cycle 202,521. The
 slowest unit, the retire scan, starts at a scheduler flop and at the set
@@ -146,9 +164,7 @@ outside its banks is 75,811 cells, 2,652 of them flops. It takes each column
 of an output read from the banks of the row read and then rotates the five
 columns into segments. These counts are the synthesis statistics of the
 flip map and its bank, because the timing run of the rebuilt flip map did not
-finish, so its slack is not given. The figures of `acf_top` were measured
-while the flip map still selected each segment from all 80 banks with about
-797,000 cells.
+finish, so its slack is not given.
 
 The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
 stages. Its slowest stage now holds the inverse table and two
@@ -305,7 +321,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 | Closing flips beyond the conditions of the architecture document, section Closing flips, are still lost (AR-6) | Three closing groups in one backward syndrome queue or one flip-map bank in one issue cycle, or closing groups that fill a queue, defer flips into a block that has closed by the retry. No rule within the present queues and schedule avoids that. `dec_core_accept_w2` keeps its three such cases (4, 4 and 2 bits stay wrong, in the RTL and the model alike), and `rx_model_ratio_4e-3` defers one closing flip at W = 2 |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
-| `make synth` has not timed the whole hierarchy since the fixes of its failing paths | The last timing of the whole hierarchy (5,588,817 cells, 517,788 flops, 120 macros, OpenSTA in about 10 minutes and 20.5 GB) gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own and the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). The whole hierarchy was not timed again, because the machine could not give the 20.5 GB beside the test runs. The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
+| `make synth` has not yet timed the top over the unit models | `make synth` no longer times the flat hierarchy, which took 20.5 GB, but the top over models of the units' port paths. Its first run had mapped 25 of the 30 units when this was written, and the syndrome generator, the output merge, the ranking stage, the acceptance cycle and the flip map were still being mapped, so the top has not been timed and no path between units has a measured slack yet. Every unit timed so far meets 3.0 ns (table above). The last flat timing gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). An extracted timing model takes one timing search per input bit, so for a wide unit it is the slowest step (over 20 minutes for the 1,682 inputs of `acf_accept_group` on the loaded machine). The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
 | `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners. acf_dec_lane and acf_retire_scan have not reached the end of routing yet, acf_lane_read_mux stops in clock tree synthesis on hold at its reset pins, acf_fm_bank stops in macro placement, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason |
 | Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). `make coverage` reports each with the tests that hit it, and `make cover-points` fails on one that no test hit and no exclusion names. CI runs `make coverage` only, because the whole list has not yet been run against the points. On the unit tests and decoding-core tests alone 37 of 42 cover properties were hit. The new tests `rx_bursts_w3` to `rx_bursts_w5`, which fill the empty bins of the cross of W with burst length, have not passed a full run yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
