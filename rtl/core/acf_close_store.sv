@@ -101,7 +101,7 @@ module acf_close_store
       snapshot_q <= sched_window_close.valid;
       if (sched_window_close.valid) begin
         closing_slot_q <= slot_step(sched_window_close.first,
-                                    SET_SEL_W'(sched_window_close.count - 1'b1));
+                                    sched_window_close.count - 1'b1);
       end
       if (snapshot_q) begin
         window_upd_cs_set.valid <= 1'b1;
