@@ -361,10 +361,9 @@ acf_gcc_rx_fifo did not finish in the time available.
 
 | Issue | Reason |
 |---|---|
-| The whole test list has not passed in one run since the last changes of the reset release, the update path, the flip map and the acceptance | A run of `.ci/run` from a clean clone found every top-level test and the window-memory tests failing in their first cycles: a reset stage whose input was low from power-up and never fell showed a released reset until the first clock edge, and the bound checkers fired on the random initial state. Each stage's output is now the AND of its flop and its input. A second clean-clone run with that fix passed `make lint`, `make elab`, `make formal` and 158 tests of the list, with four failures: `apb_regs` and `rx_srst` started their read in the first cycle after `rst_n` one cycle early for the three-cycle release (fixed in the tests, both then passed in a `make test` run with `TESTS` and `COVERAGE=0`), `rx_bursts_w4`, whose later steps slowed `m_gcc` below the GCC input of an earlier step still in flight, so the FIFO dropped six bytes (the test now keeps the sink fast enough for every earlier step), and `rs_random_5`, whose random initial state left the receive client adapter checker's own flag set before any reset edge (the checker is now also disabled while its reset is low, and `rs_random_5` then passed). In that run `make mutants` killed 27 rows, M28 among them, and reported M29 and M53 as gone because the GCC FIFO's lines had moved by seven. Their line numbers are corrected, and `make mutants` with `MUTANTS='M29|M53'` then killed both. The run had not reached `make coverage` when this was written. A later `make test` with coverage, on a machine at a load average of 20 to 30, took 65 minutes to build `tb_top` and was stopped before its top-level tests. Of its 66 unit tests, 60 passed, `frame_aligner_offsets`, `frame_aligner_noisy` and `frame_aligner_noisy_hard` were stopped by the 900 s wall-clock limit before they printed a result, and `dec_core_burst_16_adjacent_w2`, `dec_core_miscorrect_w2` and `dec_core_column_w2` had not run. `make coverage`, `make cover-points` and `make durations` have therefore not been run on a full list |
+| `mn_rx_counters` fails and is flagged known | In the clean-clone `.ci/run` after the closing store was added, 167 of the 168 tests that are not flagged known passed, and `mn_rx_counters` (seed 103) failed one check, "DEFERRED never reached saturation". The test deposits the deferred-lane counter one below its limit and relies on a deferred lane in the following frames at 1.2e-2 and 4e-3. With the closing store, closing flips that the queues refuse are stored instead of deferred, and no lane was deferred in that window. The counter and the model agreed in every read, so the stimulus, not the counter, falls short. The test needs a window that defers a lane whatever the store takes |
 | `make gls` runs its top-level test with eight of the unit netlists | `rx_clean_w2` passed with the eight netlists of `GLS_TOP_UNITS` in `tb_top`. With those eight and the netlists of the transmit framer, both client adapters, the deframer and the line stage swapped in together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes at a load average of about 33 on 8 cores, and it turns `acf_line_stage` alone (63,272 cells) into 47 MB of C++. These five units and the RAM units are therefore checked for X only, and none of them has been run in `tb_top` on its own (`GLS_STEPS=each`) yet. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS` |
-| `cn_lock_offsets_0-47` in `make test` and the four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. `cn_lock_offsets_0-47` and `rx_lock_offsets` then passed at the top level (48 offsets, none locked on a marker sent before the release), but the flags are kept until a full run of `make test` and the four regress ranges confirm it. A later full run of `make test` was stopped before its top-level tests, and the regress ranges were not run. `cn_lock_offsets_0-47` passed once more with seed 103 (48 offsets, none locked on a marker sent before the release) on a `tb_top` built outside `make test` |
-| `cn_lock_rst_n_edge` is flagged known | The directed test of review case RR-1 places the marker in the last word received before the block leaves reset after `rst_n` and in the first word searched. Its first run (seed 105) failed on its own check, which looked up the expected marker before the line had sent it. The sync cycles it printed follow the interface specification in all six cases: with the marker in the word before the first word searched, sync was seen 646 cycles after that marker (the second marker after it, plus the status delay), and with the marker in the first word searched, 327 cycles after it. The check now looks the marker up after the lock, and that version has not been run |
+| The four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. In the clean-clone `.ci/run` after that fix, `cn_lock_offsets_0-47` (48 offsets) and the test of review case RR-1, `cn_lock_rst_n_edge`, passed, and both are no longer flagged. The four regress ranges over all 1,280 offsets have not been run since |
 | Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun |
 | Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured: `make unit-synth UNIT=acf_close_store UNIT_LIST=syn/acf_close_store_unit.f` was stopped in its ABC mapping after 90 minutes on the loaded machine. The top-level tests were not run with the store |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
@@ -376,5 +375,5 @@ acf_gcc_rx_fifo did not finish in the time available.
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
 | TX_SRST does not restart the line PRBS generator or the error insertion | The interface specification holds both in reset while TX_SRST is set. The line stage only restarts them when they are switched on or the gap changes, and it drops even that restart when it falls in TX_SRST, because no word is sent then. After the release the generator and the group count go on from their state before the reset. This was found by reading the line stage for the M26 miter, and no test covers it yet |
-| `.ci/run` misses the aim of half an hour on 8 cores and the two-hour limit on 2 cores | A clean-clone `.ci/run` with an empty HOME, on a quiet 8-core machine before the closing store was added, passed in 2,346 s (39 minutes). On 2 cores (`taskset -c 6,7`, clean clone, empty HOME) it ran for 7,091 s (1 hour 58 minutes) and was stopped with 137 of the 171 tests done, while the other 6 cores ran syntheses, layouts and testbench builds at a load average of 20 to 40. By then the top-level testbench had taken 2,069 s to build, the 137 tests 9,122 s of run time, and `make mutants` 4,237 s for its 29 rows (all killed), one row at a time. `make elab` was killed by the kernel for lack of memory in that run, so it is not a valid run of the checks, and its times are upper bounds for a quiet machine. The durations file that orders the tests longest first and the mutants shortest catching test first has not been written, because no full list has run since it was added. The largest shares are the 11 mutant rows whose catching tests need the top-level testbench, each of which verilates `tb_top` again, and the top-level tests themselves |
+| `.ci/run` misses the aim of half an hour on 8 cores and the two-hour limit on 2 cores | A clean-clone `.ci/run` with an empty HOME, on a quiet 8-core machine before the closing store was added, passed in 2,346 s (39 minutes). With the closing store it ran for 2,419 s on 8 cores (clean clone, empty HOME, with two layouts and a synthesis running beside it) and failed only `mn_rx_counters`, now flagged known. On 2 cores (`taskset -c 6,7`, clean clone, empty HOME) it ran for 7,091 s (1 hour 58 minutes) and was stopped with 137 of the 171 tests done, while the other 6 cores ran syntheses, layouts and testbench builds at a load average of 20 to 40. By then the top-level testbench had taken 2,069 s to build, the 137 tests 9,122 s of run time, and `make mutants` 4,237 s for its 29 rows (all killed), one row at a time. `make elab` was killed by the kernel for lack of memory in that run, so it is not a valid run of the checks, and its times are upper bounds for a quiet machine. `dv/tests/durations.txt`, which orders the tests longest first and the mutants shortest catching test first, is now written by `make durations` from the test times of a clean-clone run on 8 cores. The largest shares are the 11 mutant rows whose catching tests need the top-level testbench, each of which verilates `tb_top` again, and the top-level tests themselves |
 | The acceptance proofs have not finished, and the acceptance checker is not bound in simulation | `make formal-open` runs the two request stages and the acceptance cycle at 4 lanes, reading package copies written by `dv/formal/small_pkg.py`, in two jobs, `acf_accept` (syndrome queues, room, deferred lanes) and `acf_accept_masks` (flip-map masks). Neither has finished on the shared machine: k-induction of depth 2 with Yices passed its base cases but had not closed after 30 minutes, and PDR had proved two of the five properties of `acf_accept` (`eligible_ok`, `deferred_ok`) when it was stopped. Both jobs are therefore kept out of `make formal` (`dv/formal/open_jobs.txt`). The planted faults F7 and F8 were each caught by a bounded run of depth 4. The checker `acf_accept_chk` holds the same properties as concurrent assertions. Bound in the decoding-core testbench before the closing store was added, it held in `dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and `dec_core_burst_16_adjacent_w2`, and `dec_core_wseq_6-2` ran into the 900 s wall-clock limit of that run on a loaded machine with no assertion reported. The checker now takes the stored flips as not deferred, but it has not been run since, and its cost in simulation is not measured, so it is bound in no testbench of `make test` yet, only in the proof harness. The acceptance is checked against the model in every cycle of the `dec_core_*` tests |
