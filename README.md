@@ -137,7 +137,15 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 
 The rows of `acf_syn_gen`, `acf_out_merge`, `acf_accept_rank`, `acf_accept`
 and `acf_flip_map` are from the previous run of `make synth`. The other rows
-were measured again on this RTL. The top's own logic was mapped with the port
+were measured again on the RTL before the closing store was added. The same
+run later timed the ranking stage at 1,632 ps and the acceptance cycle at
+1,017 ps of slack (524,253 and 202,646 cells in the report of `make synth`'s
+unit timing, which counts their selection modules). The closing store changed
+the ranking stage, the acceptance cycle, the output merge, the retire scan and
+the window memory after these runs, so their rows are not figures of the
+present RTL, and the closing store itself has not been mapped yet
+(`make unit-synth UNIT=acf_close_store UNIT_LIST=syn/acf_close_store_unit.f`
+was still in its mapping after an hour). The top's own logic was mapped with the port
 lists of the units, which equal those of their netlists for the 23 top-level
 units mapped so far.
 
@@ -369,7 +377,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not yet timed the top over the unit models | `make synth` no longer times the flat hierarchy, which took 20.5 GB, but the top over models of the units' port paths. Its first run had mapped 28 of the 30 units when this was written, the ranking stage and the acceptance cycle were still being mapped, and the flip map and the syndrome generator had not been timed, so `make synth` has not timed the top yet. Every unit timed so far meets 3.0 ns (table above). The top's timing script (`syn/top_sta.tcl`) was run by hand over the models of 21 units, with the ranking stage, the acceptance cycle, the set write and the flip map as empty black boxes (1.7 GB, 157 s). It found one failing path group, worst -477 ps into the first request stage, and the next endpoint had +52 ps. With the set write and the flip map added (23 unit models, 1,292,816 cells, 5.3 GB, 309 s) it gave -2,488 ps at 39,074 endpoints, the worst into the set memories' `mem_write` through the syndrome queues' commits and the set write. In both runs every failing endpoint was reached through one net: `sched_core_flush` leaves `acf_iter_sched` from one INVx1 that drives about 280 loads in the decoding core (1,590 ps), and 685 loads (2,945 ps) once the set write and the flip map are in, on paths that start at the RX_SRST flop of the control unit. Unit synthesis sizes each output for a single load, so this net stays unbuffered until layout. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). An extracted timing model takes one timing search per input bit, so for a wide unit it is the slowest step (24 minutes for the 1,682 inputs of `acf_accept_group` on the loaded machine, against 2 minutes for the 2,505 inputs of `acf_set_mem`). The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
-| `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners, with the port delays counted from the clock port. The port delays are now counted from the clock at a flop of the unit, and with that acf_lane_read_mux and acf_fm_bank (its macro placed by script) pass clock tree synthesis and global routing with positive slack, but neither finished detailed routing in the time available. acf_dec_lane and acf_retire_scan have not reached the end of routing, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason |
+| `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners, with the port delays counted from the clock port. The port delays are now counted from the clock at a flop of the unit, and with that acf_lane_read_mux and acf_fm_bank (its macro placed by script) pass clock tree synthesis and global routing with positive slack, but neither finished detailed routing in the time available. acf_dec_lane and acf_retire_scan have not reached the end of routing, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason. Both flows were resumed from global routing for a second attempt at detailed routing and stopped again after about 40 minutes, to leave memory to a run of `.ci/run`: acf_lane_read_mux had reached 30% of its first iteration with 560 violations (6 GB), acf_fm_bank 20% with none |
 | Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). `make coverage` reports each with the tests that hit it, and `make cover-points` fails on one that no test hit and no exclusion names. CI runs `make coverage` only, because the whole list has not yet been run against the points. On the unit tests and decoding-core tests alone 37 of 42 cover properties were hit. The new tests `rx_bursts_w3` to `rx_bursts_w5`, which fill the empty bins of the cross of W with burst length, have not passed a full run yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
