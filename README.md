@@ -378,10 +378,10 @@ acf_gcc_rx_fifo did not finish in the time available.
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not yet timed the top over the unit models | `make synth` no longer times the flat hierarchy, which took 20.5 GB, but the top over models of the units' port paths. Its first run had mapped 28 of the 30 units when this was written, the ranking stage and the acceptance cycle were still being mapped, and the flip map and the syndrome generator had not been timed, so `make synth` has not timed the top yet. Every unit timed so far meets 3.0 ns (table above). The top's timing script (`syn/top_sta.tcl`) was run by hand over the models of 21 units, with the ranking stage, the acceptance cycle, the set write and the flip map as empty black boxes (1.7 GB, 157 s). It found one failing path group, worst -477 ps into the first request stage, and the next endpoint had +52 ps. With the set write and the flip map added (23 unit models, 1,292,816 cells, 5.3 GB, 309 s) it gave -2,488 ps at 39,074 endpoints, the worst into the set memories' `mem_write` through the syndrome queues' commits and the set write. In both runs every failing endpoint was reached through one net: `sched_core_flush` leaves `acf_iter_sched` from one INVx1 that drives about 280 loads in the decoding core (1,590 ps), and 685 loads (2,945 ps) once the set write and the flip map are in, on paths that start at the RX_SRST flop of the control unit. Unit synthesis sizes each output for a single load, so this net stays unbuffered until layout. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). An extracted timing model takes one timing search per input bit, so for a wide unit it is the slowest step (24 minutes for the 1,682 inputs of `acf_accept_group` on the loaded machine, against 2 minutes for the 2,505 inputs of `acf_set_mem`). The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
 | `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners, with the port delays counted from the clock port. The port delays are now counted from the clock at a flop of the unit, and with that acf_lane_read_mux and acf_fm_bank (its macro placed by script) pass clock tree synthesis and global routing with positive slack, but neither finished detailed routing in the time available. acf_dec_lane and acf_retire_scan have not reached the end of routing, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason. Both flows were resumed from global routing for a second attempt at detailed routing and stopped again after about 40 minutes, to leave memory to a run of `.ci/run`: acf_lane_read_mux had reached 30% of its first iteration with 560 violations (6 GB), acf_fm_bank 20% with none |
-| Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). `make coverage` reports each with the tests that hit it, and `make cover-points` fails on one that no test hit and no exclusion names. CI runs `make coverage` only, because the whole list has not yet been run against the points. On the unit tests and decoding-core tests alone 37 of 42 cover properties were hit. The new tests `rx_bursts_w3` to `rx_bursts_w5`, which fill the empty bins of the cross of W with burst length, have not passed a full run yet |
+| Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion: `reset_cg.phase.head`, `scenario_cg.window_ratio` W = 5 at 1e-4 (`window[3]_x_ratio[3]`), `top_cg.burst_length` lengths 1 and 3, `top_cg.gcc_length.none`, and `top_cg.window_chan` W = 3 and W = 4 with mode 2. They need tests or written exclusions before CI runs `make cover-points` |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
 | TX_SRST does not restart the line PRBS generator or the error insertion | The interface specification holds both in reset while TX_SRST is set. The line stage only restarts them when they are switched on or the gap changes, and it drops even that restart when it falls in TX_SRST, because no word is sent then. After the release the generator and the group count go on from their state before the reset. This was found by reading the line stage for the M26 miter, and no test covers it yet |
-| `.ci/run` misses the aim of half an hour on 8 cores and the two-hour limit on 2 cores | A clean-clone `.ci/run` with an empty HOME, on a quiet 8-core machine before the closing store was added, passed in 2,346 s (39 minutes). With the closing store it ran for 2,419 s on 8 cores (clean clone, empty HOME, with two layouts and a synthesis running beside it) and failed only `mn_rx_counters`, now flagged known. On 2 cores (`taskset -c 6,7`, clean clone, empty HOME) it ran for 7,091 s (1 hour 58 minutes) and was stopped with 137 of the 171 tests done, while the other 6 cores ran syntheses, layouts and testbench builds at a load average of 20 to 40. By then the top-level testbench had taken 2,069 s to build, the 137 tests 9,122 s of run time, and `make mutants` 4,237 s for its 29 rows (all killed), one row at a time. `make elab` was killed by the kernel for lack of memory in that run, so it is not a valid run of the checks, and its times are upper bounds for a quiet machine. `dv/tests/durations.txt`, which orders the tests longest first and the mutants shortest catching test first, is now written by `make durations` from the test times of a clean-clone run on 8 cores. The largest shares are the 11 mutant rows whose catching tests need the top-level testbench, each of which verilates `tb_top` again, and the top-level tests themselves |
+| `.ci/run` misses the aim of half an hour on 8 cores and the two-hour limit on 2 cores | A clean-clone `.ci/run` with an empty HOME, on a quiet 8-core machine before the closing store was added, passed in 2,346 s (39 minutes). With the closing store it ran for 2,419 s on 8 cores (clean clone, empty HOME, with two layouts and a synthesis running beside it) and failed only `mn_rx_counters`, now flagged known. The last clean-clone run, alone on the 8-core machine with `dv/tests/durations.txt` in place, passed in 2,229 s (37 minutes). In it the longest unit tests took the first test slots and waited up to 8 minutes for their testbenches, which are built one at a time beside `tb_top`, so ordering by duration alone does not shorten the run. On 2 cores (`taskset -c 6,7`, clean clone, empty HOME) it ran for 7,091 s (1 hour 58 minutes) and was stopped with 137 of the 171 tests done, while the other 6 cores ran syntheses, layouts and testbench builds at a load average of 20 to 40. By then the top-level testbench had taken 2,069 s to build, the 137 tests 9,122 s of run time, and `make mutants` 4,237 s for its 29 rows (all killed), one row at a time. `make elab` was killed by the kernel for lack of memory in that run, so it is not a valid run of the checks, and its times are upper bounds for a quiet machine. `dv/tests/durations.txt`, which orders the tests longest first and the mutants shortest catching test first, is now written by `make durations` from the test times of a clean-clone run on 8 cores. The largest shares are the 11 mutant rows whose catching tests need the top-level testbench, each of which verilates `tb_top` again, and the top-level tests themselves |
 | The acceptance proofs have not finished, and the acceptance checker is not bound in simulation | `make formal-open` runs the two request stages and the acceptance cycle at 4 lanes, reading package copies written by `dv/formal/small_pkg.py`, in two jobs, `acf_accept` (syndrome queues, room, deferred lanes) and `acf_accept_masks` (flip-map masks). Neither has finished on the shared machine: k-induction of depth 2 with Yices passed its base cases but had not closed after 30 minutes, and PDR had proved two of the five properties of `acf_accept` (`eligible_ok`, `deferred_ok`) when it was stopped. Both jobs are therefore kept out of `make formal` (`dv/formal/open_jobs.txt`). The planted faults F7 and F8 were each caught by a bounded run of depth 4. The checker `acf_accept_chk` holds the same properties as concurrent assertions. Bound in the decoding-core testbench before the closing store was added, it held in `dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and `dec_core_burst_16_adjacent_w2`, and `dec_core_wseq_6-2` ran into the 900 s wall-clock limit of that run on a loaded machine with no assertion reported. The checker now takes the stored flips as not deferred, but it has not been run since, and its cost in simulation is not measured, so it is bound in no testbench of `make test` yet, only in the proof harness. The acceptance is checked against the model in every cycle of the `dec_core_*` tests |
