@@ -17,7 +17,7 @@ SYN_UNITS := acf_accept_syn_mux acf_accept_fm_mux acf_accept_word_mask acf_accep
   acf_ctl acf_client_tx acf_tx_framer acf_stc_encoder acf_line_stage \
   acf_syn_gen acf_rx_deframer acf_client_rx \
   acf_iter_sched acf_lane_read_mux acf_gen_buffer acf_set_write acf_retire_scan \
-  acf_out_seq acf_block_table acf_delay_line acf_out_merge acf_flip_map
+  acf_out_seq acf_block_table acf_delay_line acf_out_merge acf_close_store acf_flip_map
 SYN_NETLISTS := $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
 SYN_TIMING := $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/sta.log)
 SYN_PARAMS_acf_dec_lane := TAG_W=6

@@ -88,7 +88,11 @@ synth -top $unit -flatten -nordff -noabc
 # Name every flop after the register it holds, before mapping hides it behind an inverter
 yosys rename -wire -suffix _reg {t:$_*DFF*}
 dfflibmap -liberty $seq_lib {*}$dont_use
-abc -D 3000 -constr $constr {*}$lib_args {*}$dont_use
+# Map with the standard delay script, and buffer the fanout of the inputs and
+# flop outputs too, which ABC leaves unbuffered by default, so that a control
+# input such as the core flush does not reach hundreds of pins from one gate
+set abc_script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;dretime;strash;&get,-n;&dch,-f;&nf,{D};&put;buffer,-p;upsize,{D};dnsize,{D};stime,-p"
+abc -D 3000 -constr $constr -script $abc_script {*}$lib_args {*}$dont_use
 opt_clean -purge
 
 # Report and write the netlist
