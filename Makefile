@@ -159,7 +159,7 @@ synth-flat: $(SYN_NETLISTS) $(SYN_TOP_NETLIST)
 	@sed -n '/^Endpoint/,/^$$/p' $(SYN_DIR)/$(TOP)/sta_flat.log
 
 # Map the top with the units as black boxes
-$(SYN_TOP_NETLIST): $(SYN_NETLISTS) $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl
+$(SYN_TOP_NETLIST): $(SYN_NETLISTS) $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl syn/box_buffers.py
 	@mkdir -p $(@D)
 	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(SYN_NETLISTS)" \
 	  yosys -q -l $(@D)/synth.log -c syn/unit_synth.tcl
@@ -183,7 +183,7 @@ $(SYN_DIR)/%_model.txt: $(SYN_DIR)/%_syn.v syn/unit_ilm.tcl syn/unit_etm.tcl
 	@echo "unit_model: $(*F) through $$(cat $@)"
 
 # Synthesize one unit of make synth
-$(SYN_DIR)/%_syn.v: $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl
+$(SYN_DIR)/%_syn.v: $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl syn/box_buffers.py
 	@mkdir -p $(@D)
 	$(SYN_ENV) UNIT=$(*F) UNIT_SYN_DIR=$(@D) UNIT_PARAMS="$(SYN_PARAMS_$(*F))" \
 	  UNIT_BOXES="$(call syn_boxes,$(*F))" yosys -q -l $(@D)/synth.log -c syn/unit_synth.tcl

@@ -88,6 +88,26 @@ synth -top $unit -flatten -nordff -noabc
 # Name every flop after the register it holds, before mapping hides it behind an inverter
 yosys rename -wire -suffix _reg {t:$_*DFF*}
 dfflibmap -liberty $seq_lib {*}$dont_use
+
+# Buffer the box inputs so that ABC buffers the nets that reach them. Without
+# this, a net from a port or a box output to the boxes stays on one gate, as the
+# core flush did on its way to the syndrome queues and the flip-map banks.
+if {[info exists ::env(UNIT_BOXES)] && [llength $::env(UNIT_BOXES)] > 0} {
+  set box_names {}
+  foreach netlist $::env(UNIT_BOXES) {
+    lappend box_names [string map {_syn.v ""} [file tail $netlist]]
+  }
+  select $unit
+  write_json -selected $out_dir/${unit}_boxes_in.json
+  select -clear
+  exec python3 syn/box_buffers.py \
+    $out_dir/${unit}_boxes_in.json $out_dir/${unit}_boxes_out.json $unit {*}$box_names >@ stdout
+  delete $unit
+  read_json $out_dir/${unit}_boxes_out.json
+  hierarchy -top $unit
+  file delete $out_dir/${unit}_boxes_in.json $out_dir/${unit}_boxes_out.json
+}
+
 # Map with the standard delay script, and buffer the fanout of the inputs and
 # flop outputs too, which ABC leaves unbuffered by default, so that a control
 # input such as the core flush does not reach hundreds of pins from one gate
