@@ -114,40 +114,49 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | acf_lane_read_mux | `make synth` | 1 | 3,880 | 551 | 0 | 2,610 |
 | acf_dec_lane, five stages | `make synth` | 16 | 19,946 | 377 | 0 | 1,672 |
 | acf_accept_group | `make synth` | 1 | 229,885 | 6,134 | 0 | 1,942 |
-| acf_accept_rank, without its port selections | `make synth` | 1 | about 161,000 | 20,257 | 0 | 1,507 |
+| acf_accept_rank, with its port selections | `make synth` | 1 | 550,724 | 21,327 | 0 | 402 |
 | acf_accept_syn_mux | `make synth` | 256 | 1,144 | 0 | 0 | 2,703 |
 | acf_accept_fm_mux | `make synth` | 160 | 457 | 0 | 0 | 2,720 |
-| acf_accept, without its port selections | `make synth` | 1 | about 87,000 | 0 | 0 | 1,114 |
+| acf_accept, with its port selections | `make synth` | 1 | 205,396 | 0 | 0 | 1,063 |
 | acf_accept_word_mask | `make synth` | 40 | 1,431 | 0 | 0 | 2,717 |
 | acf_accept_fm_port | `make synth` | 160 | 366 | 0 | 0 | 2,737 |
 | acf_syn_queue | `make synth` | 128 | 751 | 155 | 0 | 2,552 |
 | acf_gen_buffer | `make synth` | 1 | 29,797 | 5,376 | 0 | 2,445 |
 | acf_set_write | `make synth` | 1 | 108,139 | 566 | 0 | 2,519 |
-| acf_retire_scan | `make synth` | 1 | 6,031 | 16 | 0 | 839 |
+| acf_retire_scan | `make synth` | 1 | 6,299 | 16 | 0 | 885 |
 | acf_block_table | `make synth` | 1 | 701 | 126 | 0 | 2,551 |
 | acf_out_seq | `make synth` | 1 | 768 | 105 | 0 | 2,256 |
 | acf_delay_line | `make synth` | 1 | 38,210 | 6,434 | 40 | 1,748 |
 | acf_fm_bank, with its RAM macro | `make synth` | 80 | 10,707 | 1,467 | 1 | 2,228 |
-| acf_flip_map, with its 80 banks | `make synth` | 1 | 932,371 | 120,012 | 80 | not timed |
-| acf_out_merge | `make synth` | 1 | 71,792 | 17,463 | 0 | 1,483 |
+| acf_flip_map, with its 80 banks | `make synth` | 1 | 932,371 | 120,012 | 80 | 1,621 |
+| acf_close_store | `make synth` | 1 | still in its mapping | | | |
+| acf_out_merge | `make synth` | 1 | 74,351 | 17,463 | 0 | 1,490 |
 | acf_rx_deframer | `make synth` | 1 | 63,467 | 13,697 | 0 | 1,955 |
 | acf_client_rx | `make synth` | 1 | 80,042 | 5,077 | 0 | 2,095 |
-| acf_top, own logic with the units above as black boxes | `make synth` | 1 | 4,159 | 614 | 0 | see below |
-| acf_top over the unit models | `make synth` | 1 | not run yet | | | |
+| acf_top, own logic with the units above as black boxes | `make synth` | 1 | not mapped in this run | | | |
+| acf_top over the unit models | `make synth` | 1 | not timed in this run | | | |
+| Every instance of the units above except the closing store | `make synth` | 1 | 4,913,711 | 518,880 | 120 | 402, the units on their own |
 
-The rows of `acf_syn_gen`, `acf_out_merge`, `acf_accept_rank`, `acf_accept`
-and `acf_flip_map` are from the previous run of `make synth`. The other rows
-were measured again on the RTL before the closing store was added. The same
-run later timed the ranking stage at 1,632 ps and the acceptance cycle at
-1,017 ps of slack (524,253 and 202,646 cells in the report of `make synth`'s
-unit timing, which counts their selection modules). The closing store changed
-the ranking stage, the acceptance cycle, the output merge, the retire scan and
-the window memory after these runs, so their rows are not figures of the
-present RTL, and the closing store itself has not been mapped yet
-(`make unit-synth UNIT=acf_close_store UNIT_LIST=syn/acf_close_store_unit.f`
-was still in its mapping after an hour). The top's own logic was mapped with the port
-lists of the units, which equal those of their netlists for the 23 top-level
-units mapped so far.
+Every row is from one run of `make synth` on the present RTL, with the
+closing store and with the unit mapping that buffers the fanout of unit inputs
+and flop outputs. The cells of the ranking stage, the acceptance cycle and the
+flip map include their selection modules and banks, and their own logic is
+184,740, 89,596 and 75,811 cells. The last row adds up every instance of the
+units that the top instantiates, without the closing store, whose mapping had
+not finished, and without the top's own logic. Its slack is the worst of the
+units' own timings, because that run had not reached the top (see Known
+issues).
+
+The units that hold black boxes (the ranking stage, the acceptance cycle, the
+flip map and the top) now also buffer every net that reaches ten or more box
+inputs (`syn/box_buffers.py`). ABC never sees a net that runs from a port or a
+box output straight to box inputs, so such a net stayed on one gate. The rows
+above for these units are from the mapping before this change. With it, the
+flip map has 933,467 cells with its banks (76,907 of its own)
+and 1,617 ps of slack, and its flush input drives one buffer instead of 400
+pins of its banks. The acceptance cycle has 206,785 cells and 1,013 ps of
+slack (`make synth`'s rules for these two units, run on their own). The
+ranking stage and the top have not been mapped with it yet.
 
 Each unit is synthesized once with the others as black boxes and timed on
 its own with its ports at zero delay. The top is then timed with each unit
@@ -167,19 +176,19 @@ synth` prints the table of units and the worst endpoints of the top grouped by
 register, and fails if a timing log is missing or unparsed or a slack is
 negative.
 
-The ranking stage and the acceptance cycle route their queue
-ports through small selection modules, which `make synth` maps once each. With
-them the ranking stage has 526,994 cells and the acceptance cycle 202,521. The
-slowest unit, the retire scan, starts at a scheduler flop and at the set
-memories' nonzero flags. Timed with those registers in front of it
-(`make unit-synth UNIT=acf_retire_scan_unit UNIT_LIST=syn/acf_retire_scan_unit.f`,
-10,396 cells, 4,500 flops), it has 748 ps of slack, so its input is not
-registered again. The flip map's own logic
-outside its banks is 75,811 cells, 2,652 of them flops. It takes each column
-of an output read from the banks of the row read and then rotates the five
-columns into segments. These counts are the synthesis statistics of the
-flip map and its bank, because the timing run of the rebuilt flip map did not
-finish, so its slack is not given.
+The ranking stage and the acceptance cycle route their queue ports through
+small selection modules, which `make synth` maps once each. The slowest unit
+is now the ranking stage, with 402 ps from the flip bits of the first request
+stage (`group_rank_flip_q1`) to the ranks of the closing store
+(`rank_accept_cs_q2`). It had 1,632 ps of slack before the closing store was
+added. The retire scan starts at a scheduler flop and at the set memories'
+nonzero flags and has 885 ps of slack. Timed with those registers in front of
+it (`make unit-synth UNIT=acf_retire_scan_unit UNIT_LIST=syn/acf_retire_scan_unit.f`,
+10,396 cells, 4,500 flops), it had 748 ps before the closing store, so its
+input is not registered again. The flip map's own logic outside its banks is
+75,811 cells, 2,652 of them flops. It takes each column of an output read from
+the banks of the row read and then rotates the five columns into segments.
+Timed flat with its 80 banks, it has 1,621 ps of slack (473 s and 4.0 GB).
 
 The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
 stages. Its slowest stage now holds the inverse table and two
@@ -373,10 +382,10 @@ acf_gcc_rx_fifo did not finish in the time available.
 | `make gls` runs its top-level test with eight of the unit netlists | `rx_clean_w2` passed with the eight netlists of `GLS_TOP_UNITS` in `tb_top`. With those eight and the netlists of the transmit framer, both client adapters, the deframer and the line stage swapped in together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes at a load average of about 33 on 8 cores, and it turns `acf_line_stage` alone (63,272 cells) into 47 MB of C++. These five units and the RAM units are therefore checked for X only, and none of them has been run in `tb_top` on its own (`GLS_STEPS=each`) yet. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS` |
 | The four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. In the clean-clone `.ci/run` after that fix, `cn_lock_offsets_0-47` (48 offsets) and the test of review case RR-1, `cn_lock_rst_n_edge`, passed, and both are no longer flagged. The four regress ranges over all 1,280 offsets have not been run since |
 | Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun |
-| Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured: `make unit-synth UNIT=acf_close_store UNIT_LIST=syn/acf_close_store_unit.f` was stopped in its ABC mapping after 90 minutes on the loaded machine. The top-level tests were not run with the store |
+| Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured. `make synth` maps it as a unit now, and its mapping was still in ABC after 80 minutes on the loaded machine, with 176,628 generic cells before mapping, 136,573 of them multiplexers from the flip placement by bit index. The top-level tests were not run with the store |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
-| `make synth` has not yet timed the top over the unit models | `make synth` no longer times the flat hierarchy, which took 20.5 GB, but the top over models of the units' port paths. Its first run had mapped 28 of the 30 units when this was written, the ranking stage and the acceptance cycle were still being mapped, and the flip map and the syndrome generator had not been timed, so `make synth` has not timed the top yet. Every unit timed so far meets 3.0 ns (table above). The top's timing script (`syn/top_sta.tcl`) was run by hand over the models of 21 units, with the ranking stage, the acceptance cycle, the set write and the flip map as empty black boxes (1.7 GB, 157 s). It found one failing path group, worst -477 ps into the first request stage, and the next endpoint had +52 ps. With the set write and the flip map added (23 unit models, 1,292,816 cells, 5.3 GB, 309 s) it gave -2,488 ps at 39,074 endpoints, the worst into the set memories' `mem_write` through the syndrome queues' commits and the set write. In both runs every failing endpoint was reached through one net: `sched_core_flush` leaves `acf_iter_sched` from one INVx1 that drives about 280 loads in the decoding core (1,590 ps), and 685 loads (2,945 ps) once the set write and the flip map are in, on paths that start at the RX_SRST flop of the control unit. Unit synthesis sizes each output for a single load, so this net stays unbuffered until layout. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). An extracted timing model takes one timing search per input bit, so for a wide unit it is the slowest step (24 minutes for the 1,682 inputs of `acf_accept_group` on the loaded machine, against 2 minutes for the 2,505 inputs of `acf_set_mem`). The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
+| `make synth` has not yet timed the top over the unit models | The last run of `make synth` mapped 30 of the 31 units and timed each of them on its own at 3.0 ns. Every one meets it, the ranking stage with the least slack (402 ps). Mapping took from 3 s (the syndrome queue) to 65 minutes (the ranking stage) on the loaded machine, and the closing store was still in its ABC mapping after 80 minutes. The largest unit timing, the flip map flat with its banks, took 473 s and 4.0 GB. The run then wrote the unit models and had made 7 of the 26 when this was written. An extracted timing model takes one timing search per input bit, so the wide units are the slowest step (24 minutes for the 1,682 inputs of `acf_accept_group` in an earlier run), and the ranking stage (6,350 input bits) and the flip map (42,633 input bits) are still to come. The top has therefore not been mapped or timed, and its worst slack and worst endpoint groups are not measured. The earlier top timing by hand over 23 unit models failed at -2,488 ps, with every failing endpoint reached through `sched_core_flush`, which leaves `acf_iter_sched` from one INVx1. Buffering the unit inputs and flop outputs in the unit mapping does not reach this net. In the netlists of the last run the INVx1 still drives 256 pins of the 128 syndrome queues, 400 pins of the 80 flip-map banks through the flip map's flush input and about 25 further pins directly, about 460 fF against the cell's limit of 46 fF, because ABC does not see a net that runs from one box to other boxes. The box-input buffering described with the synthesis table puts these pins behind buffer trees, and the top has not been timed with it. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer to `pready` and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL (`pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle), and in the control unit's netlist `pready` now leaves its own flop through one inverter, but neither path has been timed at the top. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells, before the closing store). The asynchronous reset and set pins are not timed before placement, because the reset nets are buffered only in layout, and the flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
 | `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners, with the port delays counted from the clock port. The port delays are now counted from the clock at a flop of the unit, and with that acf_lane_read_mux and acf_fm_bank (its macro placed by script) pass clock tree synthesis and global routing with positive slack, but neither finished detailed routing in the time available. acf_dec_lane and acf_retire_scan have not reached the end of routing, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason. Both flows were resumed from global routing for a second attempt at detailed routing and stopped again after about 40 minutes, to leave memory to a run of `.ci/run`: acf_lane_read_mux had reached 30% of its first iteration with 560 violations (6 GB), acf_fm_bank 20% with none |
 | Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion: `reset_cg.phase.head`, `scenario_cg.window_ratio` W = 5 at 1e-4 (`window[3]_x_ratio[3]`), `top_cg.burst_length` lengths 1 and 3, `top_cg.gcc_length.none`, and `top_cg.window_chan` W = 3 and W = 4 with mode 2. They need tests or written exclusions before CI runs `make cover-points` |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
