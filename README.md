@@ -152,11 +152,11 @@ flip map and the top) now also buffer every net that reaches ten or more box
 inputs (`syn/box_buffers.py`). ABC never sees a net that runs from a port or a
 box output straight to box inputs, so such a net stayed on one gate. The rows
 above for these units are from the mapping before this change. With it, the
-flip map has 933,467 cells with its banks (76,907 of its own)
-and 1,617 ps of slack, and its flush input drives one buffer instead of 400
-pins of its banks. The acceptance cycle has 206,785 cells and 1,013 ps of
-slack (`make synth`'s rules for these two units, run on their own). The
-ranking stage and the top have not been mapped with it yet.
+flip map has 933,467 cells with its banks (76,907 of its own) and 1,617 ps of
+slack, and its flush input drives one buffer instead of 400 pins of its banks.
+The acceptance cycle has 206,785 cells and 1,013 ps of slack (`make synth`'s
+rules for these two units, run on their own). The ranking stage and the top
+have not been mapped with it yet.
 
 Each unit is synthesized once with the others as black boxes and timed on
 its own with its ports at zero delay. The top is then timed with each unit
