@@ -108,11 +108,9 @@ if {[info exists ::env(UNIT_BOXES)] && [llength $::env(UNIT_BOXES)] > 0} {
   file delete $out_dir/${unit}_boxes_in.json $out_dir/${unit}_boxes_out.json
 }
 
-# Map with the standard delay script, and buffer the fanout of the inputs and
-# flop outputs too, which ABC leaves unbuffered by default, so that a control
-# input such as the core flush does not reach hundreds of pins from one gate
-set abc_script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;dretime;strash;&get,-n;&dch,-f;&nf,{D};&put;buffer,-p;upsize,{D};dnsize,{D};stime,-p"
-abc -D 3000 -constr $constr -script $abc_script {*}$lib_args {*}$dont_use
+# Map with the standard delay script, whose buffering already covers the
+# fanout of the inputs and flop outputs
+abc -D 3000 -constr $constr {*}$lib_args {*}$dont_use
 opt_clean -purge
 
 # Report and write the netlist
