@@ -35,6 +35,10 @@ SYN_TOP_UNITS := $(filter-out $(foreach unit,$(SYN_UNITS),$(SYN_BOXES_$(unit))),
 SYN_MODELS := $(foreach unit,$(SYN_TOP_UNITS),$(SYN_DIR)/$(unit)/$(unit)_model.txt)
 SYN_TOP_NETLIST := $(SYN_DIR)/$(TOP)/$(TOP)_syn.v
 SYN_ILM_CELLS ?= 40000
+
+# Units kept as logic models whatever their size, because an extracted timing
+# model takes one timing search per input bit and the flip map has 42,633
+SYN_ILM_UNITS ?= acf_flip_map
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
@@ -172,7 +176,7 @@ $(SYN_DIR)/%_model.txt: $(SYN_DIR)/%_syn.v syn/unit_ilm.tcl syn/unit_etm.tcl
 	@grep "^unit_ilm: .* cells" $(@D)/ilm.log
 	@read flops kept < <(sed -n 's/^unit_ilm: [^,]*, [0-9]* cells, \([0-9]*\) flops .* \([0-9]*\) kept with .*/\1 \2/p' $(@D)/ilm.log); \
 	if [ -z "$$kept" ]; then echo "unit_ilm: no model size in $(@D)/ilm.log"; exit 1; fi; \
-	if [ $$flops -eq 0 ] || [ $$kept -le $(SYN_ILM_CELLS) ]; then \
+	if [ $$flops -eq 0 ] || [ $$kept -le $(SYN_ILM_CELLS) ] || [ -n "$(filter $(*F),$(SYN_ILM_UNITS))" ]; then \
 	  echo $(@D)/$(*F)_ilm.v > $@; \
 	else \
 	  echo "unit_etm: $(*F) keeps $$kept cells, writing a timing model"; \
