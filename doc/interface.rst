@@ -60,11 +60,13 @@ All ports are synchronous to ``clk`` and sampled on its rising edge.
    * - ``pready``
      - out
      - 1
-     - Low while the block is in reset, high otherwise
+     - Low while the block is in reset, high otherwise, so every access
+       completes in its first access cycle
    * - ``pslverr``
      - out
      - 1
-     - High for an access to an unmapped address
+     - High in the completing cycle of an access to an unmapped address, low
+       otherwise
    * - ``irq``
      - out
      - 1
@@ -88,7 +90,7 @@ All ports are synchronous to ``clk`` and sampled on its rising edge.
    * - ``m_client_tdata``
      - out
      - 1,280
-     - Receive client word
+     - Receive client word, bit 0 received first
    * - ``m_client_tdest``
      - out
      - 2
@@ -115,7 +117,9 @@ All ports are synchronous to ``clk`` and sampled on its rising edge.
      - Receive line word, one every cycle, bit 0 first, any bit offset
 
 The receive client port has no ``tready`` because the client mapper must take
-the stream at line rate.
+the stream at line rate. The data, ``tdest`` and ``tuser`` outputs of
+``m_client`` and the data of ``m_gcc`` are defined only while their
+``tvalid`` is high.
 
 Frame format
 ============
@@ -274,9 +278,11 @@ differs from the channelization in use and no announcement runs, the
 transmitter announces the new value in the three frames F0, F0 + 1 and
 F0 + 2 that start after the write took effect, with ANN_FC equal to the low
 byte of the frame counter of F0 + 3, and switches at F0 + 3. A write during an
-announcement waits for the switch. At the switch the FIFOs of channels that
-lose their slots are flushed and their words counted as drops. The first frame
-after a transmit reset uses the register value at once.
+announcement waits for the switch, and if the register then differs from the
+new channelization, the next announcement starts with frame F0 + 4. At the
+switch the FIFOs of channels that lose their slots are flushed and their
+words counted as drops. The first frame after a transmit reset uses the
+register value at once.
 
 The receiver decides the channelization of each frame it outputs from that
 frame's own mode ID and the ones before it. After reset the channelization in
@@ -308,15 +314,12 @@ Transmit path
 ``tdest`` channel. ``s_client_tready`` is high exactly when the transmit path
 is running and the channel of ``tdest`` is inactive or holds fewer than two
 words, so it depends on ``tdest``. A word leaving the FIFO in the same cycle
-does not make room for an accept in that cycle. When the write that clears
-TX_SRST completes in cycle c, ``s_client_tready`` and ``s_gcc_tready`` can be
-high from cycle c + 2, and frame 0 starts then. If ``rst_n`` is first
-sampled high in cycle r, the block leaves reset in cycle r + 3, and
-``s_client_tready`` and ``s_gcc_tready`` can be high from cycle r + 4. A word whose channel is not active is
-accepted, dropped and counted in TX_DROP of that channel. Words cleared by a
-transmit reset are not counted. At each slot the
-transmitter takes the oldest word of the slot's channel, or sends a fill word
-of zeros and counts an underrun of that channel when its FIFO is empty.
+does not make room for an accept in that cycle. A word whose channel is not
+active is accepted, dropped and counted in TX_DROP of that channel. At each
+slot the transmitter takes the oldest word of the slot's channel, or sends a
+fill word of zeros and counts an underrun of that channel when its FIFO is
+empty. The cycles in which the ports start after a reset are given in the
+section Resets.
 
 Transmit latency L_TX runs from the cycle in which a client word leaves its
 channel FIFO to the cycle in which ``tx_line_data`` carries the first bit of
@@ -343,14 +346,17 @@ activity.
      - Slot FIFO exit to the first bit on ``tx_line_data``
    * - L_GCC
      - 7
-     - The GCC bytes of frame f are those accepted before cycle T(f) - L_GCC
+     - Lead of the GCC snapshot of frame f before T(f)
+   * - L_CFG
+     - 12
+     - Lead of the transmit frame boundary of frame f before T(f)
 
 GCC bytes on ``s_gcc`` go into a transmit buffer. Frame f carries the bytes
 accepted before cycle T(f) - L_GCC and not yet sent, up to 256, in order, and
-sets the GCC count. ``s_gcc_tready`` is low in a cycle that starts with 256 bytes
-not yet assigned to a frame, and while the transmit path is in reset or has
-not yet started after it. No byte
-is lost or repeated.
+sets the GCC count. ``s_gcc_tready`` is low in a cycle that starts with 256
+bytes not yet assigned to a frame, also when the snapshot of the next frame
+takes bytes in that cycle, and while the transmit path is in reset or has not
+yet started after it. No byte is lost or repeated outside a transmit reset.
 
 Line stage
 ----------
@@ -365,7 +371,10 @@ the frame timing goes on underneath it.
 The PRBS checker looks at ``rx_line_data`` as it arrives, without alignment.
 For each received bit r(n) it predicts r(n - 28) XOR r(n - 31) and counts a
 mismatch as one error. A single line error therefore counts three times once
-the checker has seen 31 bits.
+the checker has seen 31 bits. The errors of the word on ``rx_line_data`` in
+cycle n are in PRBS_ERR from cycle n + 5. The checker counts the words that
+arrive while the PRBS_CHK_EN value in use is one, as section Shadow copies
+gives.
 
 The line stage takes its transmit settings (PRBS_GEN_EN, LINE_LOOPBACK,
 ERR_RATIO_EN, ERR_GAP, ERR_BURST_EN and ERR_BURST) when it sends word 0 of a
@@ -373,16 +382,21 @@ frame, so a setting applies to whole frames on the line.
 
 Error insertion flips transmitted bits after the PRBS generator and the
 encoder. With ERR_RATIO_EN set, the last bit of every group of G consecutive
-line bits is flipped, where G is ERR_GAP (a value below 100 is taken as 100).
-Groups are counted from bit 0 of word 0 of the frame in which ERR_RATIO_EN
-was switched on or G changed, and run on across frames. With ERR_BURST_EN set, bits POS .. min(POS + LEN, 1280) - 1 of line
-word WORD of every transmitted frame are flipped. Both can run at once, in
-which case a bit in both is flipped once.
+line bits is flipped, where G is the value of ERR_GAP in use. Groups are
+counted from bit 0 of word 0 of the frame in which ERR_RATIO_EN was switched
+on or the G in use changed, and run on across frames. With ERR_BURST_EN set,
+bits POS .. min(POS + LEN, 1280) - 1 of line word WORD of every transmitted
+frame are flipped. Both can run at once, in which case a bit in both is
+flipped once.
 
 Line loopback drives ``tx_line_data`` from ``rx_line_data``, unchanged, two
-cycles later. Client loopback drives ``m_client`` from the transmit slot
-stream, each slot's word with its channel as ``tdest`` and ``tuser`` low, and
-the decoded receive output is then not sent.
+cycles later. The transmit path keeps running behind it, so its FIFOs drain
+and count underruns as before. Client loopback drives ``m_client`` from the
+transmit slot stream, each slot's word with its channel as ``tdest`` and
+``tuser`` low, one cycle after the word leaves its FIFO, so slot j of
+transmit frame f is on ``m_client`` in cycle T(f) + k(j) - L_TX + 1. The
+decoded receive output is then not sent, while ``m_gcc``, the counters and
+STATUS still follow the line receiver.
 
 Receive path
 ============
@@ -420,10 +434,10 @@ that reach the aligner while the receive path is held in reset by ``rst_n`` or
 RX_SRST never count toward a marker. The search starts with the first word
 after the release. Because ``rx_line_data`` is registered once on its way to
 the aligner, by a data register that has no reset and loads in every cycle,
-that word is the one on ``rx_line_data`` in the last cycle of the reset, which is the cycle in which the CTRL write that clears RX_SRST
-completes, or the cycle before the block leaves reset after ``rst_n``. A
-marker in earlier words is ignored even if its last bits arrive after the
-release.
+that word is the one on ``rx_line_data`` in the last cycle of the reset. That
+is the cycle in which the CTRL write that clears RX_SRST completes, or the
+cycle before the block leaves reset after ``rst_n``. A marker in earlier
+words is ignored even if its last bits arrive after the release.
 
 With N_LOSS of one, a bad marker in sync returns to hunt at once and declares
 loss of frame. Only the lowest candidate offset of a window is checked, so a
@@ -431,11 +445,14 @@ window whose lowest candidate fails gives no hit. The aligner latency, from
 the cycle in which ``rx_line_data`` carries the first bit of a row pair to the
 cycle in which the aligned row pair leaves the aligner, is 5 cycles.
 
-The receiver is in frame in sync and loss. Loss of frame is the state hunt or
-presync after the receiver was in frame. The first block after the aligner
-enters sync only primes the decoder and is never output. Output starts with
-the next block and stops when the aligner leaves sync and loss. With the
-default thresholds the aligner is in sync at the second marker it sees.
+The receiver is in frame in sync and loss. The aligner enters loss of frame
+when it goes from loss to hunt, or from sync to hunt with N_LOSS of one, and
+it stays in loss of frame through hunt and presync until it reaches sync
+again. A return to hunt by RX_SRST is not a loss of frame. The first block
+after the aligner enters sync only primes the decoder and is never output.
+Output starts with the next block and stops when the aligner leaves sync and
+loss. With the default thresholds the aligner is in sync at the second marker
+it sees.
 
 Receive latency runs from the cycle in which ``rx_line_data`` carries the
 first bit of a client word to the cycle in which ``m_client`` carries that
@@ -443,17 +460,20 @@ word. It is at most W x 320 + 64 cycles, does not depend on data or errors,
 and is the same for every word at the same frame position once any pause or
 catch-up has finished.
 
-A new W reaches the decoder at the first epoch start after its receive
-shadow loads. On an increase the window grows by one block per frame and the
-output pauses between frames until the latency reaches the new target. On a
-decrease the output catches up: it sends frames back to back with two row
-pairs in 18 of their cycles, so the latency falls by 18 cycles per frame and
+A new W reaches the decoder at the first epoch start after its receive shadow
+loads. On an increase the window grows by one block per frame and the output
+pauses between frames until the latency reaches the new target. On a decrease
+the output catches up: it sends frames back to back with two row pairs in 18
+of their cycles, so the latency falls by 18 cycles per frame and
 ``m_client_tvalid`` is high in 300 of every 302 cycles. A change from 6 to 2
-takes 72 frames. No word is lost or repeated, and the latency never exceeds the
-W = 6 figure. STATUS.W_IN_USE gives the window in use, which is below W while
-the window grows, and STATUS.OUT_ADJUSTING is set during pauses and catch-up
-frames. The architecture document, section Output timing, gives the exact
-recurrence.
+takes 72 frames. No word is lost or repeated, and the latency never exceeds
+the W = 6 figure. STATUS.W_IN_USE gives the window of the running epoch. It is
+0 while the decoder is idle (in reset, out of frame, and during the primer
+block after lock), 1 in the first epoch after lock, and it grows by one per
+epoch up to W. STATUS.OUT_ADJUSTING is set in every cycle of a catch-up frame
+and of a pause, and it is clear from a reset or a loss of frame until the
+first output after the next lock. The architecture document, section Output
+timing, gives the exact recurrence.
 
 ``m_client_tuser`` is high on every word of a frame whose codeword set still
 held a nonzero syndrome after its last decode. The uncorrectable count of the
@@ -462,12 +482,11 @@ from the closing store (architecture document, section Closing flips) is
 always counted, even when the flip corrected its last error, because the
 store does not update the row's syndrome. A corrected frame can therefore be
 marked and counted, but a store flip that was a miscorrection is never left
-unmarked. It goes to the counter and to BEI when
-the frame finishes output, and RX_FRAMES counts the frame at the same time. A
-frame cut short by loss of frame or RX_SRST is not counted.
-The BEI field of a received frame is taken when its row pair 0 is output. BEI_ACC adds
-it and IRQ_STATUS bit 8 is set for a nonzero value in that cycle, also for a
-frame that is cut short later.
+unmarked. The count goes to UNCORR and to BEI when the frame finishes output,
+and RX_FRAMES counts the frame at the same time. A frame cut short by loss of
+frame or RX_SRST is not counted. The BEI field of a received frame is taken
+when its row pair 0 is output. BEI_ACC adds it and IRQ_STATUS bit 8 is set
+for a nonzero value in that cycle, also for a frame that is cut short later.
 With receive FEC bypass the receiver still decodes and counts, and it outputs
 the received data uncorrected.
 
@@ -490,195 +509,458 @@ at word 3, and ``m_client_tuser`` is the flag of the frame that holds the
 slot's last bit. A frame cut short by loss of frame or a reset never delivers
 its incomplete slot.
 
-A received FEC_BYPASS flag different from RX_CFG.FEC_BYPASS sets
-STATUS.MODE_MISMATCH for that frame and raises its interrupt.
+A received FEC_BYPASS flag different from the RX_CFG.FEC_BYPASS value that
+the receiver uses for that frame sets STATUS.MODE_MISMATCH for that frame and
+raises its interrupt.
 
 Registers
 =========
 
-Registers are 32 bits at word-aligned byte addresses. Reads of reserved bits
-return zero. An access to an address that is not in the table completes with
-``pslverr`` high, and a write there changes nothing. Writes honour ``pstrb``
-byte by byte.
+Registers are 32 bits at word-aligned byte addresses. A read or write acts in
+the cycle that completes it (``psel``, ``penable`` and ``pready`` high). The
+address is decoded in that cycle, and ``paddr`` and ``pwrite`` must be held
+from setup to completion as APB4 requires. A read returns the value that the
+register holds at the start of that cycle, so a change in the same cycle is
+seen by the next read. ``prdata`` is zero outside the completing cycle of a
+read of a mapped address. Writes honour ``pstrb`` byte by byte. Reads of
+reserved bits return zero, and writes to them are ignored.
 
-Configuration registers have a shadow copy. A write goes to the register at
-once and is read back at once. It reaches the logic at the next frame
-boundary of its own path: transmit fields when the transmitter starts a
-frame, receive fields when the receive path outputs the first word of a
-frame. A transmit write that completes before cycle T(f) - 12 applies from
-frame f on, and one that completes later applies from frame f + 1. While the receive path is not in frame, or a path is in reset, its
-shadow copies load every cycle. A write that completes in the cycle of a
-boundary takes effect at the following boundary. CTRL has no shadow and takes
-effect in the next cycle.
+Every address that is not in the table below is unmapped, which includes
+0x02C, 0x058, 0x05C, 0x080 to 0xFFC and every address with ``paddr[1:0]`` not
+zero. An access to an unmapped address completes with ``pslverr`` high, a
+read there returns zero and a write there changes nothing. A write to ID,
+STATUS, PRE_FEC or a counter is ignored without an error and does not clear
+the counter.
 
-.. list-table::
+.. list-table:: Register map
    :header-rows: 1
+   :widths: 14 14 8 16 14 34
 
    * - Address
      - Name
      - Access
      - Path
      - Reset
-     - Fields
+     - Meaning
    * - 0x000
      - ID
      - RO
-     - 
+     - none
      - 0x4143_4631
      - Block identifier
    * - 0x004
      - CTRL
      - RW
-     - none
-     - 0
-     - 0 TX_SRST, 1 RX_SRST, a path stays in reset while its bit is one
+     - none, no shadow
+     - 0x0000_0000
+     - Soft resets
    * - 0x008
      - TX_CFG
      - RW
      - TX
-     - 0
-     - 1:0 CHAN, 2 FEC_BYPASS
+     - 0x0000_0000
+     - Transmit channelization and FEC bypass
    * - 0x00C
      - RX_CFG
      - RW
      - RX
-     - 6
-     - 2:0 W (a value outside 2..6 is taken as the nearest limit), 3 FEC_BYPASS
+     - 0x0000_0006
+     - Decoder window and receive FEC bypass
    * - 0x010
      - ALIGN_CFG
      - RW
      - RX
      - 0x0004_0208
-     - 3:0 T (above 8 taken as 8), 11:8 N_LOCK (below 2 taken as 2), 19:16 N_LOSS (zero taken as one)
+     - Aligner thresholds
    * - 0x014
      - LINE_CFG
      - RW
-     - TX and RX
-     - 0
-     - 0 PRBS_GEN_EN (TX), 1 PRBS_CHK_EN (RX), 2 LINE_LOOPBACK (TX), 3 CLIENT_LOOPBACK (RX), 4 ERR_RATIO_EN (TX), 5 ERR_BURST_EN (TX)
+     - TX and RX, by field
+     - 0x0000_0000
+     - Line PRBS, loopbacks and error insertion
    * - 0x018
      - ERR_GAP
      - RW
      - TX
-     - 100
-     - 15:0 G
+     - 0x0000_0064
+     - Gap of the error insertion by ratio
    * - 0x01C
      - ERR_BURST
      - RW
      - TX
-     - 0
-     - 10:0 POS, 22:12 LEN, 31:23 WORD
+     - 0x0000_0000
+     - Position of the error burst
    * - 0x020
      - IRQ_STATUS
      - RW1C
-     - 
-     - 0
-     - One bit per event, see below
+     - none
+     - 0x0000_0000
+     - Interrupt events
    * - 0x024
      - IRQ_MASK
      - RW
-     - none
-     - 0
-     - A one enables the event onto ``irq``
+     - none, no shadow
+     - 0x0000_0000
+     - Interrupt enables
    * - 0x028
      - STATUS
      - RO
-     - 
-     - 
-     - 1:0 ALIGN_STATE, 2 IN_FRAME, 3 LOF, 4 LOMF, 5 RX_BDI, 6 MODE_MISMATCH, 9:7 W_IN_USE, 11:10 RX_CHAN, 13:12 TX_CHAN, 14 TX_ANNOUNCING, 15 OUT_ADJUSTING
+     - none
+     - 0x0000_0000
+     - Receive and transmit state
    * - 0x030
      - CORR_ONES
      - RC
-     - 
+     - none
      - 0
      - Corrected ones (received one, output zero)
    * - 0x034
      - CORR_ZEROS
      - RC
-     - 
+     - none
      - 0
-     - Corrected zeros
+     - Corrected zeros (received zero, output one)
    * - 0x038
      - UNCORR
      - RC
-     - 
+     - none
      - 0
-     - Uncorrectable codewords
+     - Uncorrectable codewords of the output frames
    * - 0x03C
      - DEFERRED
      - RC
-     - 
+     - none
      - 0
-     - Decoder lanes with a deferred flip, one per lane and acceptance cycle
+     - Decoder lanes with a deferred flip, one per lane and acceptance
+       cycle
    * - 0x040
      - PRE_FEC
      - RO
-     - 
+     - none
      - 0
      - Corrected bits in the last completed run of 64 output frames
    * - 0x044
      - LOF_EVENTS
      - RC
-     - 
+     - none
      - 0
      - Entries into loss of frame
    * - 0x048
      - GCC_DROP
      - RC
-     - 
+     - none
      - 0
-     - Received GCC bytes dropped
+     - Received GCC bytes dropped at a full FIFO
    * - 0x04C
      - BEI_ACC
      - RC
-     - 
+     - none
      - 0
-     - Sum of received BEI
+     - Sum of the received BEI fields
    * - 0x050
      - PRBS_ERR
      - RC
-     - 
+     - none
      - 0
      - PRBS checker errors
    * - 0x054
      - RX_FRAMES
      - RC
-     - 
+     - none
      - 0
-     - Frames output, counted when the frame finishes output
-   * - 0x060..0x06C
+     - Frames output, counted when a frame finishes output
+   * - 0x060, 0x064, 0x068, 0x06C
      - UNDERRUN0..3
      - RC
-     - 
+     - none
      - 0
      - Fill words sent for channel 0..3
-   * - 0x070..0x07C
+   * - 0x070, 0x074, 0x078, 0x07C
      - TX_DROP0..3
      - RC
-     - 
+     - none
      - 0
      - Words dropped for channel 0..3 (inactive channel or flush)
 
-A read or write acts in the cycle that completes it (``psel``, ``penable`` and
-``pready`` high). The address is decoded in that cycle, and ``paddr`` and
-``pwrite`` must be held from setup to completion as APB4 requires. ``prdata`` is zero outside the access
-cycle of a read of a mapped address. An address with ``paddr[1:0]`` not zero
-is unmapped. A write to ID, STATUS, PRE_FEC or a counter is ignored without
-an error. A field with a limit (W, T, N_LOCK, N_LOSS, G) reads back as written,
-and the limit applies to the value the logic uses. A CHAN value of 3 is
-ignored, so the channelization in use stays as it is.
+The fields of each register are listed below. Bits that are not listed are
+reserved. The counters and PRE_FEC are 32-bit values without fields.
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 14 8 18 8 8 44
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ID
+     - 31:0
+     - ID
+     - RO
+     - 0x4143_4631
+     - Block identifier
+   * - CTRL
+     - 0
+     - TX_SRST
+     - RW
+     - 0
+     - Holds the transmit path in reset while one
+   * - CTRL
+     - 1
+     - RX_SRST
+     - RW
+     - 0
+     - Holds the receive path in reset while one
+   * - TX_CFG
+     - 1:0
+     - CHAN
+     - RW
+     - 0
+     - Transmit channelization, 0 is 1x400G, 1 is 2x200G, 2 is 4x100G. A value
+       of 3 reads back but is ignored, and the channelization in use stays as
+       it is
+   * - TX_CFG
+     - 2
+     - FEC_BYPASS
+     - RW
+     - 0
+     - Send zero parity and set FEC_BYPASS in the mode ID
+   * - RX_CFG
+     - 2:0
+     - W
+     - RW
+     - 6
+     - Decoder window in blocks. A value outside 2..6 is taken as the nearest
+       limit
+   * - RX_CFG
+     - 3
+     - FEC_BYPASS
+     - RW
+     - 0
+     - Output the received data uncorrected
+   * - ALIGN_CFG
+     - 3:0
+     - T
+     - RW
+     - 8
+     - Largest Hamming distance of a good marker, a value above 8 is taken as 8
+   * - ALIGN_CFG
+     - 11:8
+     - N_LOCK
+     - RW
+     - 2
+     - Good markers in a row for sync, a value below 2 is taken as 2
+   * - ALIGN_CFG
+     - 19:16
+     - N_LOSS
+     - RW
+     - 4
+     - Bad markers in a row for loss of frame, 0 is taken as 1
+   * - LINE_CFG
+     - 0
+     - PRBS_GEN_EN
+     - RW, TX
+     - 0
+     - Send the line PRBS in place of the frames
+   * - LINE_CFG
+     - 1
+     - PRBS_CHK_EN
+     - RW, RX
+     - 0
+     - Count PRBS errors on ``rx_line_data`` in PRBS_ERR
+   * - LINE_CFG
+     - 2
+     - LINE_LOOPBACK
+     - RW, TX
+     - 0
+     - Drive ``tx_line_data`` from ``rx_line_data``
+   * - LINE_CFG
+     - 3
+     - CLIENT_LOOPBACK
+     - RW, RX
+     - 0
+     - Drive ``m_client`` from the transmit slot stream
+   * - LINE_CFG
+     - 4
+     - ERR_RATIO_EN
+     - RW, TX
+     - 0
+     - Flip the last bit of every G line bits
+   * - LINE_CFG
+     - 5
+     - ERR_BURST_EN
+     - RW, TX
+     - 0
+     - Flip a burst in one line word of every frame
+   * - ERR_GAP
+     - 15:0
+     - G
+     - RW
+     - 100
+     - Error gap in line bits, a value below 100 is taken as 100
+   * - ERR_BURST
+     - 10:0
+     - POS
+     - RW
+     - 0
+     - First flipped bit of the burst in its line word, 1,280 or more flips
+       nothing
+   * - ERR_BURST
+     - 22:12
+     - LEN
+     - RW
+     - 0
+     - Burst length in bits, cut at bit 1,279 of the word, 0 flips nothing
+   * - ERR_BURST
+     - 31:23
+     - WORD
+     - RW
+     - 0
+     - Line word of the frame that carries the burst, 320 or more flips
+       nothing
+   * - IRQ_STATUS
+     - 10:0
+     - Events
+     - RW1C
+     - 0
+     - One bit per event (table Interrupt events)
+   * - IRQ_MASK
+     - 10:0
+     - Mask
+     - RW
+     - 0
+     - A one enables the event of the same bit onto ``irq``
+   * - STATUS
+     - 1:0
+     - ALIGN_STATE
+     - RO
+     - 0
+     - Aligner state, 0 hunt, 1 presync, 2 sync, 3 loss
+   * - STATUS
+     - 2
+     - IN_FRAME
+     - RO
+     - 0
+     - The aligner is in sync or loss
+   * - STATUS
+     - 3
+     - LOF
+     - RO
+     - 0
+     - Loss of frame, see below
+   * - STATUS
+     - 4
+     - LOMF
+     - RO
+     - 0
+     - Loss of multiframe
+   * - STATUS
+     - 5
+     - RX_BDI
+     - RO
+     - 0
+     - BDI of the last received frame, 0 while out of frame
+   * - STATUS
+     - 6
+     - MODE_MISMATCH
+     - RO
+     - 0
+     - The frame being output carries a FEC_BYPASS flag other than the one in
+       use, see below
+   * - STATUS
+     - 9:7
+     - W_IN_USE
+     - RO
+     - 0
+     - Window of the running epoch, 0 while the decoder is idle
+   * - STATUS
+     - 11:10
+     - RX_CHAN
+     - RO
+     - 0
+     - Channelization of the last frame the receiver started to output
+   * - STATUS
+     - 13:12
+     - TX_CHAN
+     - RO
+     - 0
+     - Channelization of the transmit frame whose boundary passed last
+   * - STATUS
+     - 14
+     - TX_ANNOUNCING
+     - RO
+     - 0
+     - That frame announces a channelization change
+   * - STATUS
+     - 15
+     - OUT_ADJUSTING
+     - RO
+     - 0
+     - The output pauses or catches up after a change of W or a lock
+
+A field with a limit (W, T, N_LOCK, N_LOSS, G) reads back as written, and the
+limit applies to the value the logic uses.
+
+Shadow copies
+-------------
+
+Every configuration register except CTRL has a shadow copy for each path that
+uses it. A write goes to the register at once and is read back at once. It
+reaches the logic when the shadow of its path loads, and the shadow then takes
+the value the register holds. CTRL and IRQ_MASK act from the cycle after their
+write. TX_CFG.CHAN is not shadowed and is read by the transmitter at its frame
+boundary, as section Channelization describes. While a path is in reset, and
+for the receive path also while it is out of frame, its shadow loads in every
+cycle, so a write that completes in cycle c is in use from cycle c + 2.
+
+The transmit shadow loads at the transmit boundary of frame f, cycle
+T(f) - L_CFG. A transmit write that completes before that cycle applies from
+frame f on, and one that completes in it or later applies from frame f + 1.
+STATUS.TX_CHAN and STATUS.TX_ANNOUNCING take the values of frame f in cycle
+T(f) - 11.
+
+The receive shadow loads at the receive boundary of frame f, the cycle in
+which the deframer starts the frame. That is 2 cycles after the decoder
+outputs row pair 0 of the frame, and 6 cycles before ``m_client`` carries
+slot 0 of the frame when frames are output back to back. A receive field
+loaded there takes effect as the table gives.
+
+.. list-table:: Receive fields loaded at the boundary B of frame f
+   :header-rows: 1
+
+   * - Field
+     - Takes effect
+   * - W
+     - At the next epoch start of the decoder (section Receive path)
+   * - FEC_BYPASS
+     - From frame f + 1, the next frame whose row pair 0 the decoder reads,
+       both for the output and for STATUS.MODE_MISMATCH
+   * - CLIENT_LOOPBACK
+     - On ``m_client`` from cycle B + 2, which follows the last slot of
+       frame f - 1
+   * - PRBS_CHK_EN
+     - For the words on ``rx_line_data`` from cycle B + 1
+   * - T, N_LOCK, N_LOSS
+     - From the next marker that the aligner judges
+
+Status, counters and interrupts
+-------------------------------
 
 STATUS.LOF is set on entry into loss of frame and cleared when the aligner
 reaches sync or by RX_SRST. STATUS.MODE_MISMATCH is set by a mismatching frame
-and cleared at the start of the next output frame, when the receiver is out of
-frame, or by RX_SRST. PRE_FEC sums the corrected ones and zeros from the first
-output frame after lock over runs of 64 frames, and each completed run replaces
-the value. A run cut short by loss of frame or a receive reset is dropped.
+and cleared at the receive boundary of the next frame, when the receiver is
+out of frame, or by RX_SRST. PRE_FEC sums the corrected ones and zeros of the
+output frames in runs of 64, from the first output frame after lock. Each
+completed run replaces the value at the receive boundary of the next frame.
+A run cut short by loss of frame or a receive reset is dropped, and PRE_FEC
+keeps the last completed run. PRE_FEC is not cleared by a read.
 
-Counters are 32 bits and saturate. RC means that a read returns the value and
-clears the counter. A read that meets an increment in the same cycle returns
-the old value, and the counter then holds that cycle's increment, so no event
-is lost.
+Counters are 32 bits, start at zero and saturate at 0xFFFF_FFFF, where they
+stay until read. RC means that a read returns the value and clears the
+counter. The events of one cycle add together, such as the words of several
+channels flushed at one switch.
 
 .. list-table:: Interrupt events
    :header-rows: 1
@@ -698,9 +980,9 @@ is lost.
    * - 5
      - Loss of frame was entered
    * - 6
-     - Loss of multiframe was entered
+     - STATUS.LOMF went from zero to one
    * - 7
-     - Received BDI went high
+     - STATUS.RX_BDI went from zero to one
    * - 8
      - A frame was received with nonzero BEI
    * - 9
@@ -708,8 +990,71 @@ is lost.
    * - 10
      - The PRBS checker counted an error
 
-A status bit is set by its event and cleared by writing one to it. An event
-in the same cycle as the clearing write leaves the bit set.
+A status bit is set by its event and cleared by writing one to it. ``irq`` is
+high in exactly the cycles in which IRQ_STATUS AND IRQ_MASK, as a read in that
+cycle returns them, is nonzero. A status or mask change is therefore seen on
+``irq`` from the cycle after the event or write.
+
+Requests that meet
+------------------
+
+The table gives the outcome wherever two requests can meet on one register,
+counter, buffer or path, or the section that gives it. Any other requests
+act on separate state, so their order is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Counter read in the cycle of an increment
+     - The read returns the old value, and the counter then holds that
+       cycle's increment, so no event is lost
+   * - Counter read in the cycle its increment would saturate it
+     - The read returns the value before the increment, and the counter then
+       holds the increment
+   * - Increment of a saturated counter
+     - Section Status, counters and interrupts
+   * - Write of one to an IRQ_STATUS bit in the cycle of its event
+     - The bit stays set, and ``irq`` follows it
+   * - IRQ_MASK or IRQ_STATUS write in the cycle of an event
+     - ``irq`` follows the registers, section Status, counters and interrupts
+   * - Several writes to a shadowed register before one load
+     - Only the value held at the load reaches the logic
+   * - Write to a shadowed register in the cycle of its load
+     - The write reaches the logic at the following load
+   * - TX_CFG.CHAN write while an announcement runs
+     - Section Channelization
+   * - TX_SRST set while an announcement runs
+     - The announcement is dropped, and frame 0 after the release starts
+       without one
+   * - RX_SRST set while the window grows, pauses or catches up after a
+       change of W
+     - The decoder is flushed. After the next lock the window grows from 1
+       to the W in use, as after any lock
+   * - RX_SRST set while the receiver holds an armed channelization switch
+     - The switch is dropped, and RX_CHAN is 1x400G until the first frame
+       after the next lock adopts its CUR_CHAN
+   * - ``s_client`` word for a full FIFO in the cycle a word leaves it, or in
+       the cycle of a channel switch
+     - Section Transmit path
+   * - ``s_gcc`` byte while 256 bytes are not yet assigned to a frame
+     - Section Transmit path
+   * - Received GCC byte for a full FIFO while ``m_gcc`` takes a byte
+     - Section Receive path
+   * - Byte on ``m_gcc`` in the cycle a CTRL write sets RX_SRST
+     - Section Resets
+   * - Loss of frame decided in the cycle a CTRL write sets RX_SRST
+     - It is counted in LOF_EVENTS and sets IRQ_STATUS bit 5
+   * - TX_SRST and RX_SRST set or cleared by one CTRL write
+     - Both act in the same cycle, each path as it does alone
+   * - ``rst_n`` asserted while a soft reset bit is set
+     - ``rst_n`` clears CTRL, so both paths run when the block leaves reset
+   * - APB access waiting when ``rst_n`` is asserted
+     - Section Resets
+   * - ERR_RATIO_EN and ERR_BURST_EN on the same line bit
+     - Section Line stage
 
 Resets
 ======
@@ -717,23 +1062,97 @@ Resets
 ``rst_n`` clears every register, counter and state of the block. Its
 assertion is asynchronous. Its release is synchronized to ``clk`` and then
 passed to each unit through a register stage of its own, so every unit leaves
-reset in the same cycle, three cycles after ``rst_n`` rises. ``pready`` rises
-in that cycle, so an APB access that waits through the reset completes in it.
+reset in the same cycle R, three cycles after the first cycle in which
+``rst_n`` is sampled high. ``pready`` rises in cycle R, so an APB access that
+waits through the reset completes in it.
 
 CTRL.TX_SRST holds the transmit path in reset: the client FIFOs, the slot
-position, the GCC buffer, the framer with its frame counter, the encoder
-remainders and the line PRBS generator and error insertion. While it is set
-``s_client_tready`` and ``s_gcc_tready`` are low and ``tx_line_data`` is all
-zeros, unless line loopback is on, which keeps running. The frame after the
-release is frame 0 and its B_(-1) is all zeros.
+position, the GCC buffer, the framer with its frame counter and mode
+sequencer, the encoder remainders, and the line PRBS generator and error
+insertion. The words and GCC bytes it discards are not counted. The frame
+after the release is frame 0, its B_(-1) is all zeros, and the generator and
+the error groups restart with word 0 of it when they are enabled.
 
 CTRL.RX_SRST holds the receive path in reset: the aligner returns to hunt, the
-decoder window, the delay line and the output are flushed, and the receive GCC
-FIFO is emptied except for a byte already offered on ``m_gcc``, which stays
-valid until it is taken. While it is set, and in the cycle after, ``m_client_tvalid`` is low, and no new
-GCC byte is offered. The PRBS checker keeps running. Line words received while it is set
-never count toward a marker, and the aligner searches again from the first
-word after the release, as the receive path section describes.
+decoder window, the delay line and the output are flushed, the channelization
+and multiframe state are cleared, and the receive GCC FIFO is emptied without
+a count. The PRBS checker keeps running. After the release the aligner
+searches again as section Receive path describes.
 
-Neither soft reset clears registers or counters. The APB port is served during
-both.
+Neither soft reset clears registers or counters, and the APB port is served
+during both. An event that a path detected before a soft reset took effect
+is still counted. The table gives what each reset alone does at the ports
+and registers. In it, c is the cycle in which the CTRL write that sets a soft
+reset bit completes and c' the cycle in which the write that clears it
+completes, so the path is in reset from c + 1 to c'.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Port or register
+     - ``rst_n``
+     - TX_SRST
+     - RX_SRST
+   * - ``pready``, ``prdata``, ``pslverr``
+     - Low and zero from the assertion, ``pready`` high from R
+     - Served
+     - Served
+   * - ``irq``
+     - Low from the assertion
+     - Follows IRQ_STATUS and IRQ_MASK
+     - Follows IRQ_STATUS and IRQ_MASK
+   * - ``s_client_tready``, ``s_gcc_tready``
+     - Low from the assertion to R, can be high from R + 1
+     - Low from c + 1 to c' + 1, can be high from c' + 2
+     - Not affected
+   * - ``tx_line_data``
+     - Zero from the assertion. Word 0 of frame 0 in R + 11
+     - Zero from c + 1 to c' + 11, unless line loopback is on. Word 0 of
+       frame 0 in c' + 12
+     - Not affected. BDI is one and BEI zero in the overhead built from
+       c + 2 on, and after the release both follow the receiver as section
+       Overhead describes
+   * - ``rx_line_data``
+     - Not searched. The first word searched is the one in R - 1
+     - Not affected
+     - Words up to c' - 1 never count toward a marker. The first word
+       searched is the one in c'. The PRBS checker and line loopback still
+       use every word
+   * - ``m_client_tvalid``
+     - Low from the assertion
+     - In client loopback low from c + 2, because no slot leaves a FIFO,
+       until the slots of frame 0 start
+     - Low from c + 1 to c' + 1, also in client loopback
+   * - ``m_gcc_tvalid``
+     - Low from the assertion
+     - Not affected
+     - A byte on the port in cycle c and not taken in c stays valid until
+       taken. No other byte is offered from c + 1 until bytes of a frame
+       output after the next lock arrive
+   * - CTRL
+     - 0
+     - Not affected
+     - Not affected
+   * - Configuration registers and IRQ_MASK
+     - Reset values
+     - Kept. The transmit shadow loads every cycle
+     - Kept. The receive shadow loads every cycle
+   * - IRQ_STATUS
+     - 0
+     - Kept. No transmit event while set
+     - Kept. No receive event while set, except bit 10 of the PRBS checker
+   * - STATUS
+     - 0
+     - From c + 2, TX_CHAN is TX_CFG.CHAN (kept when it is 3) and
+       TX_ANNOUNCING is 0
+     - From c + 3, ALIGN_STATE is hunt and IN_FRAME, LOF, LOMF, RX_BDI,
+       MODE_MISMATCH, W_IN_USE, RX_CHAN and OUT_ADJUSTING are 0
+   * - Counters
+     - 0
+     - Kept. No fill word or drop is counted while set
+     - Kept. No receive event is counted while set, but PRBS_ERR still counts
+   * - PRE_FEC
+     - 0
+     - Kept
+     - Kept. The run in progress is dropped
