@@ -687,6 +687,56 @@
     finish_top(2);
   endtask
 
+  // Two short steps in 4x100G, W 3 with a 16-bit row burst and no GCC bytes, then W 4 with a
+  // 640-bit row burst. GCC bytes start only in the second step, so no byte of an earlier step
+  // is in flight when its sink rate is drawn.
+  task automatic test_rx_steps_4x100g();
+    int lengths[2];
+    lengths = '{16, 640};
+    watchdog_cycles = 60 * FRAME_WORDS;
+    for (int s = 0; s < 2; s++) begin
+      int window;
+      int length;
+      bit silent;
+      window = 3 + s;
+      length = lengths[s];
+      silent = s == 0;
+      if (step.randomize() with {
+            w == window;
+            chan == CHAN_4X100;
+            burst_length == length;
+            burst_blocks == 1;
+            silent -> gcc_length == 0;
+            !silent -> gcc_length != 0;
+            gcc_overflow == 0;
+            tx_bypass == 0;
+            rx_bypass == 0;
+            high_ratio == 0;
+            reset_kind == RESET_NONE;
+            frames == 3;
+          } == 0)
+        env.abort("scenario constraints failed");
+      if (s == 0) begin
+        start_top(step);
+        settle(2, step.w + 8);
+      end else begin
+        apply_step(step);
+        env.apb.write(REG_RX_CFG, rx_cfg_of(step));
+      end
+      place_bursts(step);
+      env.wait_frames(step.frames);
+    end
+
+    // Let the growth to W 4 settle and require its steady latency
+    settle(settle_frames(3, 4), settle_frames(3, 4) + 8);
+    check_settled_latency(4, 2);
+    finish_top(2);
+    env.report.check(line.burst_bits == lengths[0] + lengths[1], $sformatf(
+                     "%0d burst bits sent, expected %0d", line.burst_bits, lengths[0] + lengths[1]));
+    env.report.check(rx_env.predictor.uncorr_frames == 0 && rx_env.predictor.deferred.size() == 0,
+                     "the model left a burst uncorrected or deferred a lane");
+  endtask
+
   // Random scenario steps, each drawn once
   task automatic test_rx_random(bit with_resets);
     int steps;
@@ -759,6 +809,7 @@
       "rx_chan_lock_during": test_rx_chan_late_lock(1);
       "rx_chan_mode_errors": test_rx_mode_errors();
       "rx_chan_inactive": test_rx_inactive();
+      "rx_steps_4x100g": test_rx_steps_4x100g();
       "rx_random_steps": test_rx_random(1'b0);
       "rx_random_resets": test_rx_random(1'b1);
       default: found = 1'b0;

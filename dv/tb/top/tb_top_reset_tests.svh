@@ -1,6 +1,7 @@
 // Reset tests of the top-level testbench
 
   localparam int RESET_RATIO_CODE = 2;
+  localparam int RESET_HEAD_PHASES = 16;
 
   typedef struct {
     bit write;
@@ -104,13 +105,19 @@
   // Draw the reset step and the traffic around it
   task automatic draw_reset_step(string name);
     int forced_kind;
+    bit head;
+    head = name == "rs_frame_head";
     case (name)
       "rs_rst_n": forced_kind = RESET_BLOCK;
       "rs_tx_srst": forced_kind = RESET_TRANSMIT;
       "rs_rx_srst": forced_kind = RESET_RECEIVE;
       default: forced_kind = -1;
     endcase
-    if (reset_step.randomize() with {
+    // Draw the head phase in a call of its own, which leaves the draws of the other tests unchanged
+    if (head) begin
+      if (reset_step.randomize() with {phase < RESET_HEAD_PHASES;} == 0)
+        env.abort("reset scenario constraints failed");
+    end else if (reset_step.randomize() with {
           forced_kind < 0 || kind == forced_kind;
         } == 0)
       env.abort("reset scenario constraints failed");
@@ -361,7 +368,7 @@
       watch_block_reset();
     join_none
     case (name)
-      "rs_rst_n", "rs_tx_srst", "rs_rx_srst", "rs_random": test_reset(name);
+      "rs_rst_n", "rs_tx_srst", "rs_rx_srst", "rs_random", "rs_frame_head": test_reset(name);
       default: $fatal(1, "tb_top: unknown test %s", name);
     endcase
   endtask
