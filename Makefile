@@ -88,14 +88,13 @@ lint:
 test:
 	BUILD_DIR=$(BUILD_DIR)/test JOBS=$(JOBS) dv/scripts/run_tests.sh
 
-# Merge the coverage that make test collected and check it against the limit
+# Merge the coverage that make test collected, check it against the limit and
+# fail on a cover point or bin that no test hit
 coverage:
 	TEST_BUILD_DIR=$(BUILD_DIR)/test BUILD_DIR=$(BUILD_DIR)/coverage dv/scripts/run_coverage.sh
 
-# The same, and also fail on a cover point or bin that no test hit
-cover-points:
-	COVER_POINTS_REQUIRED=1 TEST_BUILD_DIR=$(BUILD_DIR)/test BUILD_DIR=$(BUILD_DIR)/coverage \
-	  dv/scripts/run_coverage.sh
+# Former name of make coverage
+cover-points: coverage
 
 # Keep the test times of the last make test, by which run_tests.sh orders the list
 durations:

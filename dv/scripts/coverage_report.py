@@ -125,8 +125,6 @@ def main():
     parser.add_argument("--bins", required=True)
     parser.add_argument("--sources", help="file list of the design, to name files without points")
     parser.add_argument("--covers", required=True, help="report of the cover properties")
-    parser.add_argument("--points-required", action="store_true",
-                        help="fail on a cover property or bin that no test hit and no exclusion names")
     parser.add_argument("--tests", nargs="*", default=[],
                         help="data files of the single tests, to name the tests that hit each cover property")
     args = parser.parse_args()
@@ -288,10 +286,7 @@ def main():
         print(f"coverage: {hit} of {len(properties)} cover properties hit")
     if unhit:
         print(f"coverage: {unhit} cover properties and bins not hit and not excluded")
-        if args.points_required:
-            failed = 1
-        else:
-            print("coverage: unhit cover points are reported only, make cover-points requires them")
+        failed = 1
 
     # Flag exclusions that match nothing, since the source has moved under them or the
     # excluded cover point is now hit
@@ -299,8 +294,7 @@ def main():
         if not entry["used"]:
             what = "unhit cover point or bin" if entry["kind"] in ("cover", "bin") else "point"
             print(f"coverage: exclusion at {entry['where']} matches no {what} of {entry['file']}")
-            if args.points_required or entry["kind"] not in ("cover", "bin"):
-                failed = 1
+            failed = 1
 
     print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, limit {args.limit:.0f}%")
     if line_percent < args.limit or branch_percent < args.limit:

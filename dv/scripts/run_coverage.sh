@@ -53,7 +53,6 @@ python3 dv/scripts/coverage_report.py \
   --missed "$build_dir/missed.txt" \
   --bins "$build_dir/bins.txt" \
   --covers "$build_dir/covers.txt" \
-  ${COVER_POINTS_REQUIRED:+--points-required} \
   --tests "${data_files[@]}" \
   --sources rtl/acf.f | tee "$build_dir/summary.txt"
 status=${PIPESTATUS[0]}

@@ -39,13 +39,14 @@ onto source positions, so a line counts as run when any instance ran it.
 |---|---|
 | Line | A source line spanned by a Verilator line or branch point. It is run when any point that spans it was hit, which is the definition of the lcov export of `verilator_coverage` |
 | Branch | One arm of an `if`, `case` or conditional operator (`?:`). It is taken when its point was hit |
-| Bin | One bin of a covergroup in a testbench scenario class |
+| Bin | One bin of a covergroup in a testbench scenario class. The scenario covergroups sample in `post_randomize`, so a bin counts the draws of a step, and a field that a test sets after the draw is not counted |
 | Cover property | One `cover property` or immediate `cover` of a bound checker, summed over its instances |
 
 The check fails when the line or branch total is below 90%, when a test that
 passed left no data file, when no test result exists, when a line of a data
 file cannot be parsed, when a cover property or a bin was never hit and has no
-exclusion, or when an exclusion matches no coverage point. Cover properties
+exclusion, or when an exclusion matches no coverage point, which includes an
+excluded cover point that a test now hits. Cover properties
 and bins are only complete over the whole test list, so a run of a few tests
 fails on the points that other tests hit. A test that failed is reported and its data, if
 any, is still merged.
