@@ -6,6 +6,10 @@
   localparam int MON_DRAIN_CYCLES = 3 * FRAME_WORDS;
   // Error ratio past correction, for uncorrectable frames and returned BEI
   localparam real MON_HEAVY_RATIO = 1.2e-2;
+  // Single errors of lanes 0 to 5 of issue cycle 1 of a block, all in one forward queue
+  localparam int MON_DEFER_ROW = 16;
+  localparam int MON_DEFER_COLUMN = 10;
+  localparam int MON_DEFER_LANES = 6;
 
   acf_mon_header mon_header;
   acf_mon_bus mon_bus;
@@ -190,6 +194,20 @@
                               channel.offset, bad_marker));
   endtask
 
+  // Give rows 16 to 21 of a later transmit frame one error each, in columns 10 + 64 i. The
+  // six forward flips of that issue cycle rank 0 to 5 in forward syndrome queue 10, which
+  // takes two groups a cycle, so four lanes are deferred in the first decode and two in the
+  // second. Forward flips are never closing flips, so the closing store cannot take them.
+  function automatic void mon_place_deferrals(int frames_ahead);
+    int next_frame;
+    next_frame = line.frame_counter < 0 ? 0 : line.frame_counter;
+    for (int lane = 0; lane < MON_DEFER_LANES; lane++)
+      line.add_row_burst(next_frame + frames_ahead, MON_DEFER_ROW + lane,
+                         MON_DEFER_COLUMN + int'(acf_core_pkg::SET_BANKS) * lane, 1);
+    env.report.note($sformatf("cycle %0d: %0d errors for one forward queue placed in frame %0d",
+                              vif.cycle, MON_DEFER_LANES, next_frame + frames_ahead));
+  endfunction
+
   // Register header against the block: offsets, reset values and field positions
   task automatic test_mon_header();
     string rw_names[$];
@@ -321,7 +339,7 @@
     int lof_offset;
     longint gcc_lost;
     longint gcc_counted;
-    watchdog_cycles = 100 * FRAME_WORDS;
+    watchdog_cycles = 110 * FRAME_WORDS;
     for (int i = 0; i < MON_RX_COUNTERS; i++) indices.push_back(i);
     lof_only.push_back(MON_LOF_EVENTS);
     mon_framed[MON_RX_FRAMES] = 1'b1;
@@ -359,6 +377,16 @@
     mon_deposit(MON_UNCORR, MON_COUNTER_MAX - 1);
     mon_deposit(MON_BEI_ACC, MON_COUNTER_MAX - 1);
     mon_deposit(MON_GCC_DROP, MON_COUNTER_MAX - 1);
+
+    // Defer lanes by the port limit of a syndrome queue, on a line left clean for two frames
+    // before each pattern, so that no other error reaches the codewords of the pattern
+    set_error_ratio(0.0);
+    env.wait_phase(150);
+    mon_place_deferrals(3);
+    mon_place_deferrals(5);
+    mon_read_window(lof_only, 7 * FRAME_WORDS);
+
+    // Frames beyond correction again
     set_error_ratio(MON_HEAVY_RATIO);
     mon_read_window(lof_only, FRAME_WORDS);
     set_error_ratio(HIGH_RATIO);
