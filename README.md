@@ -48,8 +48,8 @@ and the Python packages and runs everything that CI runs.
 | Command | What it does |
 |---|---|
 | `make test` | Builds every testbench with line, branch and covergroup coverage and runs the test list `dv/tests/tests.txt` with fixed seeds, assertions on and random initial state |
-| `make coverage` | Merges the coverage of the last `make test` and checks 90% of the RTL's lines and branches, with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`). It also reports every cover property and covergroup bin with the tests that hit it |
-| `make cover-points` | The same as `make coverage`, and fails on a cover property or bin that no test hit and no exclusion names. Outside CI for now |
+| `make coverage` | Merges the coverage of the last `make test`, checks 90% of the RTL's lines and branches with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`), and fails on a cover property or covergroup bin that no test hit and no exclusion names. It reports every cover property and bin with the tests that hit it. Because the points are judged over the whole list, a run of part of the list fails on the points of the other tests |
+| `make cover-points` | Another name for `make coverage` |
 | `make formal` | Proves with SymbiYosys that the syndrome queue, the client channel FIFO and the receive and transmit GCC buffers pass every entry once, in order, and within their depth, that a syndrome queue fed only in phases 8 to 47 of each slot is empty in phase 52 (unbounded), and that a flip-map bank applies every accepted and merged mask to its word exactly once, keeps its entries in order and within its depth, and gives its RAM port to the output read, the in-flight write and the head read in that order (k-induction of depth 2). Each property is also a concurrent assertion in simulation. The proofs listed in `dv/formal/open_jobs.txt` have not closed yet and are left out |
 | `make formal-open` | Runs only the proofs of `dv/formal/open_jobs.txt`, which have not closed yet: the acceptance at 4 lanes, with copies of the packages written by `dv/formal/small_pkg.py` (every accepted flip has exactly one entry in its syndrome queue and sets exactly one mask bit in its flip-map queue, a deferred flip reaches neither, nothing else is offered and no queue is offered more than its room). Outside CI, and it fails until they close |
 | `make formal-faults` | Plants the faults of `dv/formal/faults.tsv` (deliberate test bugs, each in a scratch copy) and checks that each proof fails on its fault. Outside CI |
@@ -369,16 +369,15 @@ acf_gcc_rx_fifo did not finish in the time available.
 
 | Issue | Reason |
 |---|---|
-| `mn_rx_counters` fails and is flagged known | In the clean-clone `.ci/run` after the closing store was added, 167 of the 168 tests that are not flagged known passed, and `mn_rx_counters` (seed 103) failed one check, "DEFERRED never reached saturation". The test deposits the deferred-lane counter one below its limit and relies on a deferred lane in the following frames at 1.2e-2 and 4e-3. With the closing store, closing flips that the queues refuse are stored instead of deferred, and no lane was deferred in that window. The counter and the model agreed in every read, so the stimulus, not the counter, falls short. The test needs a window that defers a lane whatever the store takes |
 | `make gls` runs its top-level test with eight of the unit netlists | `rx_clean_w2` passed with the eight netlists of `GLS_TOP_UNITS` in `tb_top`. With those eight and the netlists of the transmit framer, both client adapters, the deframer and the line stage swapped in together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes at a load average of about 33 on 8 cores, and it turns `acf_line_stage` alone (63,272 cells) into 47 MB of C++. These five units and the RAM units are therefore checked for X only, and none of them has been run in `tb_top` on its own (`GLS_STEPS=each`) yet. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS` |
 | The four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. In the clean-clone `.ci/run` after that fix, `cn_lock_offsets_0-47` (48 offsets) and the test of review case RR-1, `cn_lock_rst_n_edge`, passed, and both are no longer flagged. The four regress ranges over all 1,280 offsets have not been run since |
-| Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun |
+| Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun. `rx_steps_4x100g` sends GCC bytes in its second and last step only, so no byte of an earlier step is in flight when a rate is drawn |
 | Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured: `make unit-synth UNIT=acf_close_store UNIT_LIST=syn/acf_close_store_unit.f` was stopped in its ABC mapping after 90 minutes on the loaded machine. The top-level tests were not run with the store |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not yet timed the top over the unit models | `make synth` no longer times the flat hierarchy, which took 20.5 GB, but the top over models of the units' port paths. Its first run had mapped 28 of the 30 units when this was written, the ranking stage and the acceptance cycle were still being mapped, and the flip map and the syndrome generator had not been timed, so `make synth` has not timed the top yet. Every unit timed so far meets 3.0 ns (table above). The top's timing script (`syn/top_sta.tcl`) was run by hand over the models of 21 units, with the ranking stage, the acceptance cycle, the set write and the flip map as empty black boxes (1.7 GB, 157 s). It found one failing path group, worst -477 ps into the first request stage, and the next endpoint had +52 ps. With the set write and the flip map added (23 unit models, 1,292,816 cells, 5.3 GB, 309 s) it gave -2,488 ps at 39,074 endpoints, the worst into the set memories' `mem_write` through the syndrome queues' commits and the set write. In both runs every failing endpoint was reached through one net: `sched_core_flush` leaves `acf_iter_sched` from one INVx1 that drives about 280 loads in the decoding core (1,590 ps), and 685 loads (2,945 ps) once the set write and the flip map are in, on paths that start at the RX_SRST flop of the control unit. Unit synthesis sizes each output for a single load, so this net stays unbuffered until layout. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). An extracted timing model takes one timing search per input bit, so for a wide unit it is the slowest step (24 minutes for the 1,682 inputs of `acf_accept_group` on the loaded machine, against 2 minutes for the 2,505 inputs of `acf_set_mem`). The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
 | `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners, with the port delays counted from the clock port. The port delays are now counted from the clock at a flop of the unit, and with that acf_lane_read_mux and acf_fm_bank (its macro placed by script) pass clock tree synthesis and global routing with positive slack, but neither finished detailed routing in the time available. acf_dec_lane and acf_retire_scan have not reached the end of routing, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason. Both flows were resumed from global routing for a second attempt at detailed routing and stopped again after about 40 minutes, to leave memory to a run of `.ci/run`: acf_lane_read_mux had reached 30% of its first iteration with 560 violations (6 GB), acf_fm_bank 20% with none |
-| Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion: `reset_cg.phase.head`, `scenario_cg.window_ratio` W = 5 at 1e-4 (`window[3]_x_ratio[3]`), `top_cg.burst_length` lengths 1 and 3, `top_cg.gcc_length.none`, and `top_cg.window_chan` W = 3 and W = 4 with mode 2. They need tests or written exclusions before CI runs `make cover-points` |
+| No full `make coverage` has run with the tests of the seven unhit bins | In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion. Each of them now has a test: `reset_cg.phase.head` (`rs_frame_head`), `scenario_cg.window_ratio` `window[3]_x_ratio[3]`, which is W = 5 at 2e-3 (`rx_ratio_2e-3_w5`), and `top_cg.burst_length` lengths 16 and 640, `top_cg.gcc_length.none` and `top_cg.window_chan` W = 3 and W = 4 in 4x100G (`rx_steps_4x100g`). A run of these three tests and `mn_rx_counters` alone passed and hit all seven bins. `make coverage` now fails on any unhit point, but the whole list has not been run with it yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
