@@ -38,6 +38,10 @@ SYN_ILM_CELLS ?= 40000
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
+# Verible layout of the RTL, which make lint checks and make format applies
+VERIBLE_FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4 \
+  --port_declarations_alignment=align
+
 # Units that make pnr takes through the OpenROAD flow, smallest first, then
 # submodules of the units over 40,000 cells
 PNR_DIR := $(BUILD_DIR)/pnr
@@ -73,7 +77,7 @@ endif
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report clean
+.PHONY: all lint format test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report clean
 
 all: lint elab test
 
@@ -83,6 +87,12 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_LIST)
 	@echo "lint: slang on $(TOP)"
 	slang --top $(TOP) -f $(RTL_LIST) -Wextra --error-limit=0 -Werror
+	@echo "lint: verible-verilog-format on every file of rtl/"
+	dv/scripts/format_rtl.py check $(VERIBLE_FORMAT_FLAGS)
+
+# Format the RTL and move the mutant, fault and exclusion lines with it
+format:
+	dv/scripts/format_rtl.py write $(VERIBLE_FORMAT_FLAGS)
 
 # Run the self-checking tests from the test list
 test:
