@@ -41,9 +41,12 @@ overall parity bit.
 
 ## Running the checks
 
-You need Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys, GNU
-make, ccache and Python 3 with galois and NumPy. `.ci/run` installs ccache
-and the Python packages and runs everything that CI runs.
+You need Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys,
+`verible-verilog-format`, GNU make, ccache and Python 3 with galois and NumPy.
+`.ci/run` installs ccache and the Python packages and runs everything that CI
+runs. The layout of `rtl/` is checked against the Verible build of June 2026
+(commit timestamp 2026-06-09). Other Verible releases can wrap some lines
+differently, so you must use that build for `make format` and `make lint`.
 
 | Command | What it does |
 |---|---|
@@ -55,7 +58,8 @@ and the Python packages and runs everything that CI runs.
 | `make formal-faults` | Plants the faults of `dv/formal/faults.tsv` (deliberate test bugs, each in a scratch copy) and checks that each proof fails on its fault. Outside CI |
 | `make durations` | Writes the test times of the last `make test` to `dv/tests/durations.txt`, by which `make test` runs the longest tests first and the mutants the shortest catching test first |
 | `make regress` | Runs the long tests of `dv/tests/regress.txt`, outside CI: lock from all 1,280 offsets at the top level and lock held at 1e-2 for 210 frames |
-| `make lint` | Verilator `-Wall` and slang on the whole design |
+| `make lint` | Verilator `-Wall` and slang on the whole design, then checks that every file of `rtl/` is laid out as `verible-verilog-format` lays it out with the options of `VERIBLE_FORMAT_FLAGS` in the Makefile. A file that does not parse, or a missing formatter, fails the check |
+| `make format` | Formats every file of `rtl/` with those options and moves the lines of `dv/mutants/table.tsv`, `dv/formal/faults.tsv` and `dv/coverage/exclusions.txt` with the code. It writes nothing if a row cannot follow, for example a mutated line that the formatter splits, and names the row. `dv/` is not formatted, because the formatter takes the test files included into a class for files of their own |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` of the units in `dv/mutants/active_units.txt` to copies and runs each against its test |
 | `make mutant-equiv` | Proves each mutant of `dv/mutants/waived.tsv` equivalent to the original RTL with a SymbiYosys miter. Outside CI, and it fails for M26 so far |

@@ -19,6 +19,11 @@ them control and 15 datapath. A line counts as control when it names a
 valid, ready, state, count, pointer, enable or similar signal. The table is
 committed before any new row is run.
 
+`make format` moves the line number of a row, and its old and new text where
+only the white space of the line changes, together with the RTL. It refuses to
+format when the formatter splits or joins a mutated line, so a row never
+leaves the table because of the layout alone.
+
 | Old operator | New operator |
 |---|---|
 | `==` | `!=` |
