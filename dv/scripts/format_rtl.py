@@ -117,19 +117,24 @@ def move_fault(old, new, reformatted):
     return reformatted[:index] + new_core + reformatted[index + len(old_core):]
 
 
-def read_rows(path):
-    return path.read_text().split("\n")
+# Lines of a tab-separated table, and the index and fields of each row
+def table_rows(path, width):
+    lines = path.read_text().split("\n")
+    rows = []
+    for index, line in enumerate(lines):
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != width:
+            fail(f"{path.relative_to(ROOT)}: unparsed row {line[:60]!r}")
+        rows.append((index, fields))
+    return lines, rows
 
 
 # Move the mutant rows by line number and text
 def update_mutants(maps, problems, notes):
-    rows = read_rows(MUTANTS)
-    for index, row in enumerate(rows):
-        if not row or row.startswith("#"):
-            continue
-        fields = row.split("\t")
-        if len(fields) != 8:
-            fail(f"{MUTANTS.relative_to(ROOT)}: unparsed row {row[:60]!r}")
+    lines, rows = table_rows(MUTANTS, 8)
+    for index, fields in rows:
         name, file, number = fields[0], fields[2], int(fields[3])
         if file not in maps:
             continue
@@ -150,19 +155,14 @@ def update_mutants(maps, problems, notes):
             notes.append(f"{name}: {file} line {number} -> {target}"
                          + ("" if text == fields[5] else f", text {text!r}"))
         fields[3], fields[5], fields[6] = str(target), text, mutant
-        rows[index] = "\t".join(fields)
-    return "\n".join(rows)
+        lines[index] = "\t".join(fields)
+    return "\n".join(lines)
 
 
 # Follow the planted faults of the proofs, which match their whole line once
 def update_faults(maps, problems, notes):
-    rows = read_rows(FAULTS)
-    for index, row in enumerate(rows):
-        if not row or row.startswith("#"):
-            continue
-        fields = row.split("\t")
-        if len(fields) != 6:
-            fail(f"{FAULTS.relative_to(ROOT)}: unparsed row {row[:60]!r}")
+    lines, rows = table_rows(FAULTS, 6)
+    for index, fields in rows:
         file, old, new = fields[1], fields[2], fields[3]
         if file not in maps:
             continue
@@ -181,13 +181,13 @@ def update_faults(maps, problems, notes):
         if text != old:
             notes.append(f"fault {fields[0]} in {file}: text {text!r}")
         fields[2], fields[3] = text, fault
-        rows[index] = "\t".join(fields)
-    return "\n".join(rows)
+        lines[index] = "\t".join(fields)
+    return "\n".join(lines)
 
 
 # Move the line ranges of the coverage exclusions
 def update_exclusions(maps, problems, notes):
-    rows = read_rows(EXCLUSIONS)
+    rows = EXCLUSIONS.read_text().split("\n")
     for index, row in enumerate(rows):
         if not row.strip() or row.lstrip().startswith("#"):
             continue
@@ -200,6 +200,8 @@ def update_exclusions(maps, problems, notes):
         if file not in maps:
             continue
         low, dash, high = fields[1].partition("-")
+        if not (low.isdigit() and (high or low).isdigit()):
+            fail(f"{EXCLUSIONS.relative_to(ROOT)}: unparsed lines {fields[1]!r}")
         low, high = int(low), int(high or low)
         span = maps[file].span(low, high)
         if span is None:
@@ -208,7 +210,8 @@ def update_exclusions(maps, problems, notes):
         lines = str(span[0]) if span[0] == span[1] and not dash else f"{span[0]}-{span[1]}"
         if lines != fields[1]:
             notes.append(f"exclusion {file} {fields[1]} -> {lines}")
-            rows[index] = row.replace(f"{file} {fields[1]} ", f"{file} {lines} ", 1)
+            rows[index] = re.sub(r"^(\s*\S+\s+)\S+", lambda match: match.group(1) + lines, row,
+                                 count=1)
     return "\n".join(rows)
 
 
