@@ -68,21 +68,11 @@
 
   // Compare everything, then replay the transmit line against the transmit model
   task automatic finish_top(int tail_frames, bit check_tx = 1'b1);
-    logic [31:0] value;
     int drops;
     set_error_ratio(0.0);
     settle(tail_frames, tail_frames + 8);
-    env.client.enabled = 1'b0;
-    env.gcc.enabled = 1'b0;
     env.gcc_sink.ready_percent = 100;
-    drops = 0;
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      env.apb.read(REG_TX_DROP + 12'(4 * ch), value);
-      drops += int'(value);
-    end
-    env.wait_cycles(2 * FRAME_WORDS);
-    rx_env.predicting = 1'b0;
-    rx_env.check_ports();
+    stop_traffic(drops);
     rx_env.check_counters();
 
     // Compare with s_client only where the block must deliver the words as sent

@@ -333,6 +333,21 @@
     return mark;
   endfunction
 
+  // Restart the expectations after rst_n and require every counter at zero
+  task automatic restart_after_rst_n(output irq_mark_t mark);
+    flush_gcc_expectations(1'b0);
+    env.ctrl = '0;
+    set_dests(CHAN_1X400);
+    mark = irq_mark_now();
+    rx_env.check_counters();
+    rx_env.counter_reads.delete();
+    rx_env.counter_cycles.delete();
+    rx_env.read_counters();
+    foreach (rx_env.counter_reads[addr])
+      env.report.check(rx_env.counter_reads[addr][0] == 0, $sformatf(
+                       "counter 0x%03h reads %0d after rst_n", addr, rx_env.counter_reads[addr][0]));
+  endtask
+
   // Compare the receive interrupt bits with the model, then check mask and clear bit by bit
   task automatic check_irq(irq_mark_t mark);
     logic [31:0] expected;
@@ -414,6 +429,17 @@
       env.abort("scenario constraints failed");
   endtask
 
+  // Run traffic with errors for three output frames, then start a change of mode and W
+  task automatic start_reset_run(int next_w, output irq_mark_t mark);
+    reset_scenario();
+    start_line_run(rx_env.scenario, RESET_TEST_W, 32'h0, 32'd100);
+    mark = irq_mark_now();
+    wait_output_frames(3, 12 * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    start_mode_change(next_w);
+  endtask
+
   // Move to another channelization and window while traffic runs
   task automatic start_mode_change(int w);
     int chan;
@@ -437,13 +463,7 @@
     logic [31:0] value;
     irq_mark_t mark;
     watchdog_cycles = 70 * FRAME_WORDS;
-    reset_scenario();
-    start_line_run(rx_env.scenario, RESET_TEST_W, 32'h0, 32'd100);
-    mark = irq_mark_now();
-    wait_output_frames(3, 12 * FRAME_WORDS);
-    wait_output_phase(150);
-    rx_env.read_counters();
-    start_mode_change(RESET_TEST_W + 1);
+    start_reset_run(RESET_TEST_W + 1, mark);
     env.wait_cycles(FRAME_WORDS / 2 + line_random.below(FRAME_WORDS));
 
     // Wait for the channelization switch. During the announcement a word for a
@@ -511,13 +531,7 @@
     logic [31:0] value;
     irq_mark_t mark;
     watchdog_cycles = 70 * FRAME_WORDS;
-    reset_scenario();
-    start_line_run(rx_env.scenario, RESET_TEST_W, 32'h0, 32'd100);
-    mark = irq_mark_now();
-    wait_output_frames(3, 12 * FRAME_WORDS);
-    wait_output_phase(150);
-    rx_env.read_counters();
-    start_mode_change(RESET_TEST_W);
+    start_reset_run(RESET_TEST_W, mark);
     chan = int'(rx_env.reg_before(reg_tx_cfg, vif.cycle + 1) & 32'h3);
     env.wait_frames(1, 20 + line_random.below(FRAME_WORDS - 40));
     env.apb.read(reg_status, value);
@@ -598,12 +612,7 @@
     logic [31:0] value;
     irq_mark_t mark;
     watchdog_cycles = 80 * FRAME_WORDS;
-    reset_scenario();
-    start_line_run(rx_env.scenario, RESET_TEST_W, 32'h0, 32'd100);
-    wait_output_frames(3, 12 * FRAME_WORDS);
-    wait_output_phase(150);
-    rx_env.read_counters();
-    start_mode_change(RESET_TEST_W + 2);
+    start_reset_run(RESET_TEST_W + 2, mark);
     env.wait_cycles(FRAME_WORDS / 2 + line_random.below(FRAME_WORDS));
     rx_env.read_counters();
     env.client.valid_percent = 100;
@@ -644,19 +653,9 @@
     env.report.check(completed == released && value == ID_VALUE, $sformatf(
                      "APB read held over rst_n completed in cycle %0d with 0x%08h, expected cycle %0d",
                      completed, value, released));
-    flush_gcc_expectations(1'b0);
-    env.ctrl = '0;
-    set_dests(CHAN_1X400);
-    mark = irq_mark_now();
 
     // Registers and counters back at their reset values
-    rx_env.check_counters();
-    rx_env.counter_reads.delete();
-    rx_env.counter_cycles.delete();
-    rx_env.read_counters();
-    foreach (rx_env.counter_reads[addr])
-      env.report.check(rx_env.counter_reads[addr][0] == 0, $sformatf(
-                       "counter 0x%03h reads %0d after rst_n", addr, rx_env.counter_reads[addr][0]));
+    restart_after_rst_n(mark);
     foreach (RESET_NAMES[i]) begin
       logic [31:0] expected;
       expected = header({"ACF_", RESET_NAMES[i], "_RESET"});

@@ -168,17 +168,7 @@
     check_mask_accesses(released, 0, "after rst_n");
 
     // Registers and counters restart
-    flush_gcc_expectations(1'b0);
-    env.ctrl = '0;
-    set_dests(int'(CHAN_1X400));
-    mark = irq_mark_now();
-    rx_env.check_counters();
-    rx_env.counter_reads.delete();
-    rx_env.counter_cycles.delete();
-    rx_env.read_counters();
-    foreach (rx_env.counter_reads[addr])
-      env.report.check(rx_env.counter_reads[addr][0] == 0, $sformatf(
-                       "counter 0x%03h reads %0d after rst_n", addr, rx_env.counter_reads[addr][0]));
+    restart_after_rst_n(mark);
 
     // Transmit ports take a transfer in the first cycle they may
     first_transmit_beats(reset_start, client_first, gcc_first);

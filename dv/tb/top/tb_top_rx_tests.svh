@@ -713,23 +713,13 @@
 
   // Stop the traffic, let the output run out and compare everything
   task automatic finish_e2e(bit clean, int tail_frames);
-    logic [31:0] value;
     int drops;
     set_error_ratio(0.0);
     wait_output_frames(tail_frames, (tail_frames + 8) * FRAME_WORDS);
     wait_output_phase(150);
     rx_env.read_counters();
-    env.client.enabled = 1'b0;
-    env.gcc.enabled = 1'b0;
     env.gcc_sink.ready_percent = 100;
-    drops = 0;
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      env.apb.read(REG_TX_DROP + 12'(4 * ch), value);
-      drops += int'(value);
-    end
-    env.wait_cycles(2 * FRAME_WORDS);
-    rx_env.predicting = 1'b0;
-    rx_env.check_ports();
+    stop_traffic(drops);
     rx_env.check_counters();
     rx_env.check_end_to_end(clean, drops);
     if (rx_env.scoreboard.gcc_lossy) rx_env.check_gcc_lossy();
@@ -738,6 +728,16 @@
     env.report.note($sformatf("%0d line errors, %0d burst bits, scenario coverage %.1f%%",
                               line.channel.errors, line.burst_bits,
                               rx_env.scenario.scenario_cg.get_inst_coverage()));
+  endtask
+
+  // Stop the client and GCC sources, count the transmit drops and let the output run out
+  task automatic stop_traffic(output int drops);
+    env.client.enabled = 1'b0;
+    env.gcc.enabled = 1'b0;
+    read_tx_drops(drops);
+    env.wait_cycles(2 * FRAME_WORDS);
+    rx_env.predicting = 1'b0;
+    rx_env.check_ports();
   endtask
 
   function automatic void report_latency();
@@ -1081,7 +1081,6 @@
     int w;
     int window;
     int drops;
-    logic [31:0] value;
     w = 3;
     window = w;
     watchdog_cycles = 60 * FRAME_WORDS;
@@ -1117,16 +1116,7 @@
     // Compare the ports, not the counters
     set_error_ratio(0.0);
     wait_output_frames(1, 3 * FRAME_WORDS);
-    env.client.enabled = 1'b0;
-    env.gcc.enabled = 1'b0;
-    drops = 0;
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      env.apb.read(REG_TX_DROP + 12'(4 * ch), value);
-      drops += int'(value);
-    end
-    env.wait_cycles(2 * FRAME_WORDS);
-    rx_env.predicting = 1'b0;
-    rx_env.check_ports();
+    stop_traffic(drops);
     rx_env.check_end_to_end(1'b0, drops);
     rx_env.check_gcc_end_to_end();
     check_primer_skipped(w);
