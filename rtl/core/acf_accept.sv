@@ -5,23 +5,23 @@ module acf_accept
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input  logic                                                     rank_accept_valid_q2,
-    input  logic            [ FM_CHUNK_W-1:0]                        accept_chunk,
-    input  flip_rank_t      [       REQS-1:0]                        rank_accept_flip_q2,
-    input  syn_group_t      [ SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]       rank_accept_syn_q2,
-    input  syn_t            [ SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]       rank_accept_value_q2,
-    input  fm_group_t       [   FM_BANKS-1:0][ FM_NEW_MAX-1:0]       rank_accept_fm_q2,
-    input  logic            [ SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0]     syn_queue_occ,
-    input  fm_queue_state_t [   FM_BANKS-1:0]                        window_upd_fm_state,
-    input  cs_cand_t        [   CS_DEPTH-1:0]                        rank_accept_cs_q2,
-    input  logic            [ CS_COUNT_W-1:0]                        window_upd_cs_free,
-    output logic            [       REQS-1:0]                        accept_flip,
-    output logic            [      LANES-1:0]                        accept_deferred,
-    output own_write_t      [      LANES-1:0]                        accept_own,
-    output syn_port_t       [ SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]       accept_syn_port,
-    output fm_port_t        [   FM_BANKS-1:0][ FM_NEW_MAX-1:0]       upd_window_fm_port,
-    output logic            [       REQS-1:0]                        accept_stored,
-    output cs_port_t        [   CS_DEPTH-1:0]                        upd_window_cs_port
+    input  logic                                                rank_accept_valid_q2,
+    input  logic            [FM_CHUNK_W-1:0]                    accept_chunk,
+    input  flip_rank_t      [      REQS-1:0]                    rank_accept_flip_q2,
+    input  syn_group_t      [SYN_QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_syn_q2,
+    input  syn_t            [SYN_QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_value_q2,
+    input  fm_group_t       [  FM_BANKS-1:0][   FM_NEW_MAX-1:0] rank_accept_fm_q2,
+    input  logic            [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
+    input  fm_queue_state_t [  FM_BANKS-1:0]                    window_upd_fm_state,
+    input  cs_cand_t        [  CS_DEPTH-1:0]                    rank_accept_cs_q2,
+    input  logic            [CS_COUNT_W-1:0]                    window_upd_cs_free,
+    output logic            [      REQS-1:0]                    accept_flip,
+    output logic            [     LANES-1:0]                    accept_deferred,
+    output own_write_t      [     LANES-1:0]                    accept_own,
+    output syn_port_t       [SYN_QUEUES-1:0][  SYN_NEW_MAX-1:0] accept_syn_port,
+    output fm_port_t        [  FM_BANKS-1:0][   FM_NEW_MAX-1:0] upd_window_fm_port,
+    output logic            [      REQS-1:0]                    accept_stored,
+    output cs_port_t        [  CS_DEPTH-1:0]                    upd_window_cs_port
 );
 
   logic valid;

@@ -5,23 +5,23 @@ module acf_accept_group
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  logic                                                   sched_core_flush,
-    input  logic                                                   lane_group_valid,
-    input  dec_result_t [    LANES-1:0]                            lane_out_result,
-    input  logic        [ISSUE_IDX_W-1:0]                          lane_group_issue,
-    input  flip_kind_e                                             slot_column_kind,
-    input  logic        [  SET_SEL_W-1:0]                          slot_decoded,
-    input  logic        [  SET_SEL_W-1:0]                          slot_backward,
-    input  syn_t        [      LANES-1:0]                          cross_backward,
-    input  syn_t        [      LANES-1:0]                          cross_forward,
-    output logic                                                   group_rank_valid_q1,
-    output logic                                                   group_rank_parity_q1,
-    output logic                                                   group_rank_closing_q1,
-    output logic        [  FM_ADDR_W-1:0]                          group_rank_forward_addr_q1,
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        sched_core_flush,
+    input  logic                                                        lane_group_valid,
+    input  dec_result_t [      LANES-1:0]                               lane_out_result,
+    input  logic        [ISSUE_IDX_W-1:0]                               lane_group_issue,
+    input  flip_kind_e                                                  slot_column_kind,
+    input  logic        [  SET_SEL_W-1:0]                               slot_decoded,
+    input  logic        [  SET_SEL_W-1:0]                               slot_backward,
+    input  syn_t        [      LANES-1:0]                               cross_backward,
+    input  syn_t        [      LANES-1:0]                               cross_forward,
+    output logic                                                        group_rank_valid_q1,
+    output logic                                                        group_rank_parity_q1,
+    output logic                                                        group_rank_closing_q1,
+    output logic        [  FM_ADDR_W-1:0]                               group_rank_forward_addr_q1,
     output logic        [      LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1,
-    output flip_group_t [       REQS-1:0]                          group_rank_flip_q1
+    output flip_group_t [       REQS-1:0]                               group_rank_flip_q1
 );
 
   localparam logic [CW_POS_W-1:0] ROW_OFFSET = CW_POS_W'(ROW_W);
@@ -76,10 +76,10 @@ module acf_accept_group
           bit_in_pair = ((lane % 2 == 1) ? ROW_OFFSET : '0) + codeword;
           block_slot  = slot_decoded;
         end
-        flip_class[index].fm_row = pair[FM_ROW_W-1:0];
-        flip_class[index].fm_col = fm_col(bit_in_pair[CW_POS_W-1:FM_SEG_BIT_W], PAIR_COL[pair]);
+        flip_class[index].fm_row  = pair[FM_ROW_W-1:0];
+        flip_class[index].fm_col  = fm_col(bit_in_pair[CW_POS_W-1:FM_SEG_BIT_W], PAIR_COL[pair]);
         flip_class[index].fm_addr = fm_addr(block_slot, pair[WORD_IDX_W-1:FM_ROW_W]);
-        flip_class[index].fm_bit = bit_in_pair[FM_SEG_BIT_W-1:0];
+        flip_class[index].fm_bit  = bit_in_pair[FM_SEG_BIT_W-1:0];
         flip_class[index].odd_row = pos[0];
       end
     end
@@ -165,11 +165,11 @@ module acf_accept_group
 
   always_ff @(posedge clk) begin
     if (lane_group_valid) begin
-      group_rank_parity_q1        <= lane_group_issue[0];
-      group_rank_closing_q1       <= slot_column_kind == FLIP_CLOSE;
-      group_rank_forward_addr_q1  <= forward_addr;
-      group_rank_order_q1         <= order;
-      group_rank_flip_q1          <= flip;
+      group_rank_parity_q1       <= lane_group_issue[0];
+      group_rank_closing_q1      <= slot_column_kind == FLIP_CLOSE;
+      group_rank_forward_addr_q1 <= forward_addr;
+      group_rank_order_q1        <= order;
+      group_rank_flip_q1         <= flip;
     end
   end
 

@@ -5,21 +5,21 @@ module acf_accept_rank
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input  logic                                                    clk,
-    input  logic                                                    rst_n,
-    input  logic                                                    sched_core_flush,
-    input  logic                                                    group_rank_valid_q1,
-    input  logic                                                    group_rank_parity_q1,
-    input  logic                                                    group_rank_closing_q1,
-    input  logic        [  FM_ADDR_W-1:0]                           group_rank_forward_addr_q1,
-    input  logic        [      LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1,
-    input  flip_group_t [       REQS-1:0]                           group_rank_flip_q1,
-    output logic                                                    rank_accept_valid_q2,
-    output flip_rank_t  [       REQS-1:0]                           rank_accept_flip_q2,
-    output syn_group_t  [ SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0]         rank_accept_syn_q2,
-    output syn_t        [ SYN_QUEUES-1:0][ SYN_NEW_MAX-1:0]         rank_accept_value_q2,
-    output fm_group_t   [   FM_BANKS-1:0][  FM_NEW_MAX-1:0]         rank_accept_fm_q2,
-    output cs_cand_t    [   CS_DEPTH-1:0]                           rank_accept_cs_q2
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         sched_core_flush,
+    input  logic                                                         group_rank_valid_q1,
+    input  logic                                                         group_rank_parity_q1,
+    input  logic                                                         group_rank_closing_q1,
+    input  logic        [ FM_ADDR_W-1:0]                                 group_rank_forward_addr_q1,
+    input  logic        [     LANES-1:0][  MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1,
+    input  flip_group_t [      REQS-1:0]                                 group_rank_flip_q1,
+    output logic                                                         rank_accept_valid_q2,
+    output flip_rank_t  [      REQS-1:0]                                 rank_accept_flip_q2,
+    output syn_group_t  [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]                rank_accept_syn_q2,
+    output syn_t        [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]                rank_accept_value_q2,
+    output fm_group_t   [  FM_BANKS-1:0][ FM_NEW_MAX-1:0]                rank_accept_fm_q2,
+    output cs_cand_t    [  CS_DEPTH-1:0]                                 rank_accept_cs_q2
 );
 
   typedef logic [REQS:0] hit_t;
@@ -82,8 +82,8 @@ module acf_accept_rank
     for (int index = 0; index < REQS; index++) begin
       for (int other = 0; other < REQS; other++) begin
         if (flip_lane(other) == flip_lane(index)) begin
-          ahead[index][other] = group_rank_order_q1[flip_lane(index)]
-              [other%MAX_FLIPS][index%MAX_FLIPS];
+          ahead[index][other] =
+              group_rank_order_q1[flip_lane(index)][other%MAX_FLIPS][index%MAX_FLIPS];
         end else begin
           ahead[index][other] = flip_lane(other) < flip_lane(index);
         end
@@ -115,8 +115,8 @@ module acf_accept_rank
         for (int slot = 0; slot < MAX_FLIPS; slot++) begin
           int unsigned even;
           int unsigned odd;
-          even     = 2 * pair * MAX_FLIPS + slot;
-          odd      = even + MAX_FLIPS;
+          even = 2 * pair * MAX_FLIPS + slot;
+          odd = even + MAX_FLIPS;
           even_hit = even_hit | (flip[even].eligible && !flip[even].backward
               && flip[even].fm_col == FM_COL_W'(col));
           odd_hit  = odd_hit | (flip[odd].eligible && !flip[odd].backward
@@ -179,15 +179,16 @@ module acf_accept_rank
       cs_cand[rank] = '0;
       for (int index = 0; index < REQS; index++) begin
         if (closing[index] && crank[index] == CS_COUNT_W'(rank)) begin
-          cs_cand[rank].valid           = 1'b1;
-          cs_cand[rank].index           = FLIP_IDX_W'(index);
-          cs_cand[rank].entry.valid     = 1'b1;
-          cs_cand[rank].entry.addr      = flip[index].fm_addr;
-          cs_cand[rank].entry.row       = flip[index].fm_row;
-          cs_cand[rank].entry.col       = flip[index].fm_col;
+          cs_cand[rank].valid = 1'b1;
+          cs_cand[rank].index = FLIP_IDX_W'(index);
+          cs_cand[rank].entry.valid = 1'b1;
+          cs_cand[rank].entry.addr = flip[index].fm_addr;
+          cs_cand[rank].entry.row = flip[index].fm_row;
+          cs_cand[rank].entry.col = flip[index].fm_col;
           cs_cand[rank].entry.bit_index = flip[index].fm_bit | FM_SEG_BIT_W'(flip_lane(index));
-          cs_cand[rank].entry.block_row = {flip[index].syn_word,
-                                           flip[index].syn_queue[SET_BANK_IDX_W-1:0]};
+          cs_cand[rank].entry.block_row = {
+            flip[index].syn_word, flip[index].syn_queue[SET_BANK_IDX_W-1:0]
+          };
         end
       end
     end
@@ -202,7 +203,7 @@ module acf_accept_rank
       end else begin
         fm_rank[index] = word_rank[flip_lane(index)/2][flip[index].fm_col];
       end
-      flip_rank[index].eligible   = flip[index].eligible;
+      flip_rank[index].eligible  = flip[index].eligible;
       flip_rank[index].primer    = flip[index].primer;
       flip_rank[index].forward   = !flip[index].backward;
       flip_rank[index].lead      = flip[index].lead;

@@ -5,19 +5,19 @@ module acf_close_store
   import acf_core_pkg::*;
   import acf_window_mem_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic                                                 store_flush,
-    input  close_event_t                                         sched_window_close,
-    input  cs_port_t  [  CS_DEPTH-1:0]                           upd_window_cs_port,
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         store_flush,
+    input  close_event_t                                                 sched_window_close,
+    input  cs_port_t     [  CS_DEPTH-1:0]                                upd_window_cs_port,
     // Only the flip-map coordinates of the read are compared
     /* verilator lint_off UNUSEDSIGNAL */
-    input  out_read_t                                            store_read,
+    input  out_read_t                                                    store_read,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [CS_COUNT_W-1:0]                           window_upd_cs_free,
-    output logic      [CW_PER_SET-1:0]                           window_upd_cs_rows,
-    output set_event_t                                           window_upd_cs_set,
-    output logic      [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1
+    output logic         [CS_COUNT_W-1:0]                                window_upd_cs_free,
+    output logic         [CW_PER_SET-1:0]                                window_upd_cs_rows,
+    output set_event_t                                                   window_upd_cs_set,
+    output logic         [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1
 );
 
   cs_port_t [CS_DEPTH-1:0] entry_q;
@@ -61,8 +61,9 @@ module acf_close_store
     for (int entry = 0; entry < CS_DEPTH; entry++) begin
       for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
         for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
-          if (hit[entry][slot]
-              && fm_col(FM_COL_W'(segment), read_pair[slot].rotate) == entry_q[entry].col) begin
+          if (hit[entry][slot] && fm_col(
+                  FM_COL_W'(segment), read_pair[slot].rotate
+              ) == entry_q[entry].col) begin
             flips[slot][segment][entry_q[entry].bit_index] =
                 !flips[slot][segment][entry_q[entry].bit_index];
           end
@@ -100,8 +101,7 @@ module acf_close_store
     end else begin
       snapshot_q <= sched_window_close.valid;
       if (sched_window_close.valid) begin
-        closing_slot_q <= slot_step(sched_window_close.first,
-                                    sched_window_close.count - 1'b1);
+        closing_slot_q <= slot_step(sched_window_close.first, sched_window_close.count - 1'b1);
       end
       if (snapshot_q) begin
         window_upd_cs_set.valid <= 1'b1;

@@ -23,21 +23,21 @@ module acf_dec_core
     output logic       [           W_W-1:0] core_ctl_w_in_use
 );
 
-  logic                                            sched_core_flush;
-  logic            [SET_SEL_W-1:0]                 sched_upd_forming;
-  slot_state_t                                     sched_upd_slot;
-  set_event_t                                      sched_upd_retire;
-  close_event_t                                    sched_window_close;
-  set_event_t                                      sched_window_clear;
-  scan_result_t                                    upd_window_scan;
-  fm_port_t        [ FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port;
-  fm_queue_state_t [ FM_BANKS-1:0]                 window_upd_fm_state;
-  cs_port_t        [ CS_DEPTH-1:0]                 upd_window_cs_port;
-  logic            [CS_COUNT_W-1:0]                window_upd_cs_free;
-  logic            [CW_PER_SET-1:0]                window_upd_cs_rows;
-  set_event_t                                      window_upd_cs_set;
-  logic                                            sched_rst_n;
-  logic                                            upd_rst_n;
+  logic                                             sched_core_flush;
+  logic            [ SET_SEL_W-1:0]                 sched_upd_forming;
+  slot_state_t                                      sched_upd_slot;
+  set_event_t                                       sched_upd_retire;
+  close_event_t                                     sched_window_close;
+  set_event_t                                       sched_window_clear;
+  scan_result_t                                     upd_window_scan;
+  fm_port_t        [  FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port;
+  fm_queue_state_t [  FM_BANKS-1:0]                 window_upd_fm_state;
+  cs_port_t        [  CS_DEPTH-1:0]                 upd_window_cs_port;
+  logic            [CS_COUNT_W-1:0]                 window_upd_cs_free;
+  logic            [CW_PER_SET-1:0]                 window_upd_cs_rows;
+  set_event_t                                       window_upd_cs_set;
+  logic                                             sched_rst_n;
+  logic                                             upd_rst_n;
 
   // Release each subunit through its own stage
   acf_reset_stage u_sched_reset (

@@ -5,15 +5,15 @@ module acf_retire_scan
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        sched_core_flush,
-    input  set_event_t                                  sched_upd_retire,
-    input  logic         [SET_MEMS-1:0][CW_PER_SET-1:0] mem_nonzero,
-    input  logic         [CW_PER_SET-1:0]               window_upd_cs_rows,
-    input  set_event_t                                  window_upd_cs_set,
-    output logic         [SET_MEMS-1:0]                 retire_mem_free,
-    output scan_result_t                                upd_window_scan
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          sched_core_flush,
+    input  set_event_t                                    sched_upd_retire,
+    input  logic         [  SET_MEMS-1:0][CW_PER_SET-1:0] mem_nonzero,
+    input  logic         [CW_PER_SET-1:0]                 window_upd_cs_rows,
+    input  set_event_t                                    window_upd_cs_set,
+    output logic         [  SET_MEMS-1:0]                 retire_mem_free,
+    output scan_result_t                                  upd_window_scan
 );
 
   logic [CW_PER_SET-1:0] scanned;

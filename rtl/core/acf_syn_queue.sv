@@ -5,12 +5,12 @@ module acf_syn_queue
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   sched_core_flush,
-    input  syn_port_t   [  SYN_NEW_MAX-1:0]        accept_queue_port,
-    output logic        [SYN_Q_COUNT_W-1:0]        queue_occ,
-    output bank_write_t                            queue_commit
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            sched_core_flush,
+    input  syn_port_t   [  SYN_NEW_MAX-1:0] accept_queue_port,
+    output logic        [SYN_Q_COUNT_W-1:0] queue_occ,
+    output bank_write_t                     queue_commit
 );
 
   localparam int unsigned FRESH_W = $clog2(SYN_NEW_MAX);
@@ -45,7 +45,7 @@ module acf_syn_queue
       if (accept_queue_port[port].valid) begin
         fresh[appended[FRESH_W-1:0]].word  = accept_queue_port[port].word;
         fresh[appended[FRESH_W-1:0]].delta = accept_queue_port[port].delta;
-        appended              = appended + 1'b1;
+        appended                           = appended + 1'b1;
       end
     end
   end

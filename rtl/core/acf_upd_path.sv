@@ -5,24 +5,24 @@ module acf_upd_path
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  gen_write_t                                     gen_upd_write,
-    input  logic                                           sched_core_flush,
-    input  logic           [ SET_SEL_W-1:0]                sched_upd_forming,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  gen_write_t                                       gen_upd_write,
+    input  logic                                             sched_core_flush,
+    input  logic            [ SET_SEL_W-1:0]                 sched_upd_forming,
     // The slot number itself is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_state_t                                    sched_upd_slot,
+    input  slot_state_t                                      sched_upd_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  set_event_t                                     sched_upd_retire,
-    input  fm_queue_state_t [  FM_BANKS-1:0]                window_upd_fm_state,
+    input  set_event_t                                       sched_upd_retire,
+    input  fm_queue_state_t [  FM_BANKS-1:0]                 window_upd_fm_state,
     output fm_port_t        [  FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
-    input  logic           [CS_COUNT_W-1:0]                window_upd_cs_free,
-    output cs_port_t        [  CS_DEPTH-1:0]                upd_window_cs_port,
-    input  logic           [CW_PER_SET-1:0]                window_upd_cs_rows,
-    input  set_event_t                                     window_upd_cs_set,
-    output scan_result_t                                   upd_window_scan,
-    output logic           [DEFERRED_W-1:0]                core_ctl_deferred
+    input  logic            [CS_COUNT_W-1:0]                 window_upd_cs_free,
+    output cs_port_t        [  CS_DEPTH-1:0]                 upd_window_cs_port,
+    input  logic            [CW_PER_SET-1:0]                 window_upd_cs_rows,
+    input  set_event_t                                       window_upd_cs_set,
+    output scan_result_t                                     upd_window_scan,
+    output logic            [DEFERRED_W-1:0]                 core_ctl_deferred
 );
 
   localparam int unsigned PIPE_LAST = ACCEPT_DELAY;
@@ -208,42 +208,42 @@ module acf_upd_path
   assign lane_group_valid = pipe_valid_q[LANE_OUT] && (&lane_out_valid) && !sched_core_flush;
 
   acf_accept_group u_accept_group (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .sched_core_flush           (sched_core_flush),
-      .lane_group_valid           (lane_group_valid),
-      .lane_out_result            (lane_out_result),
-      .lane_group_issue           (pipe_issue_q[LANE_OUT]),
-      .slot_column_kind           (column_kind_q),
-      .slot_decoded               (decoded_q),
-      .slot_backward              (backward_q),
-      .cross_backward             (cross_group_backward),
-      .cross_forward              (cross_group_forward),
-      .group_rank_valid_q1        (group_rank_valid_q1),
-      .group_rank_parity_q1       (group_rank_parity_q1),
-      .group_rank_closing_q1      (group_rank_closing_q1),
-      .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
-      .group_rank_order_q1        (group_rank_order_q1),
-      .group_rank_flip_q1         (group_rank_flip_q1)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sched_core_flush          (sched_core_flush),
+      .lane_group_valid          (lane_group_valid),
+      .lane_out_result           (lane_out_result),
+      .lane_group_issue          (pipe_issue_q[LANE_OUT]),
+      .slot_column_kind          (column_kind_q),
+      .slot_decoded              (decoded_q),
+      .slot_backward             (backward_q),
+      .cross_backward            (cross_group_backward),
+      .cross_forward             (cross_group_forward),
+      .group_rank_valid_q1       (group_rank_valid_q1),
+      .group_rank_parity_q1      (group_rank_parity_q1),
+      .group_rank_closing_q1     (group_rank_closing_q1),
+      .group_rank_forward_addr_q1(group_rank_forward_addr_q1),
+      .group_rank_order_q1       (group_rank_order_q1),
+      .group_rank_flip_q1        (group_rank_flip_q1)
   );
 
   // Rank the groups and route them to queue ports
   acf_accept_rank u_accept_rank (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .sched_core_flush           (sched_core_flush),
-      .group_rank_valid_q1        (group_rank_valid_q1),
-      .group_rank_parity_q1       (group_rank_parity_q1),
-      .group_rank_closing_q1      (group_rank_closing_q1),
-      .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
-      .group_rank_order_q1        (group_rank_order_q1),
-      .group_rank_flip_q1         (group_rank_flip_q1),
-      .rank_accept_valid_q2       (rank_accept_valid_q2),
-      .rank_accept_flip_q2        (rank_accept_flip_q2),
-      .rank_accept_syn_q2         (rank_accept_syn_q2),
-      .rank_accept_value_q2       (rank_accept_value_q2),
-      .rank_accept_fm_q2          (rank_accept_fm_q2),
-      .rank_accept_cs_q2          (rank_accept_cs_q2)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sched_core_flush          (sched_core_flush),
+      .group_rank_valid_q1       (group_rank_valid_q1),
+      .group_rank_parity_q1      (group_rank_parity_q1),
+      .group_rank_closing_q1     (group_rank_closing_q1),
+      .group_rank_forward_addr_q1(group_rank_forward_addr_q1),
+      .group_rank_order_q1       (group_rank_order_q1),
+      .group_rank_flip_q1        (group_rank_flip_q1),
+      .rank_accept_valid_q2      (rank_accept_valid_q2),
+      .rank_accept_flip_q2       (rank_accept_flip_q2),
+      .rank_accept_syn_q2        (rank_accept_syn_q2),
+      .rank_accept_value_q2      (rank_accept_value_q2),
+      .rank_accept_fm_q2         (rank_accept_fm_q2),
+      .rank_accept_cs_q2         (rank_accept_cs_q2)
   );
 
   assign accept_valid = rank_accept_valid_q2 && !sched_core_flush;
@@ -318,15 +318,15 @@ module acf_upd_path
 
   // Retire scanner
   acf_retire_scan u_retire_scan (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .sched_core_flush(sched_core_flush),
-      .sched_upd_retire(sched_upd_retire),
-      .mem_nonzero     (mem_nonzero),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sched_core_flush  (sched_core_flush),
+      .sched_upd_retire  (sched_upd_retire),
+      .mem_nonzero       (mem_nonzero),
       .window_upd_cs_rows(window_upd_cs_rows),
-      .window_upd_cs_set(window_upd_cs_set),
-      .retire_mem_free (retire_mem_free),
-      .upd_window_scan (upd_window_scan)
+      .window_upd_cs_set (window_upd_cs_set),
+      .retire_mem_free   (retire_mem_free),
+      .upd_window_scan   (upd_window_scan)
   );
 
   // Count deferred lanes for the next cycle
