@@ -114,6 +114,13 @@ gearbox collects payload bits and emits a client word in the cycle its last
 bit arrives, with ``tdest`` from the frame's channelization. Each takes 2
 cycles.
 
+The deframer starts a frame, and the receive shadows load, 2 cycles after row
+pair 0 of the frame leaves the window. The received FEC_BYPASS flag is
+compared with the shadow in that cycle, before the load, so the check uses
+the value that the output merge took for the frame. The PRE_FEC logic in the
+control unit delays ``window_ctl_corr_ones`` and ``window_ctl_corr_zeros`` by
+the same 2 cycles, so each run opens and closes on row pair 0 of a frame.
+
 Reset distribution
 ==================
 

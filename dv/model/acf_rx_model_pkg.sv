@@ -1751,6 +1751,7 @@ package acf_rx_model_pkg;
     bit in_frame;
     bit uncorr;
     bit expect_bypass;
+    bit frame_bypass;
     int client_latency;
 
     // Channelization decision
@@ -1784,6 +1785,7 @@ package acf_rx_model_pkg;
       tx = model;
       client_latency = 0;
       expect_bypass = 0;
+      frame_bypass = 0;
       chan_in_use = CHAN_1X400;
       lomf = 0;
       lock_count = 0;
@@ -1858,10 +1860,12 @@ package acf_rx_model_pkg;
     function void take(longint cycle, int block_number, rx_word_t word);
       int k;
       k = int'(word.word);
+      // Judge the frame against the bypass value in use before its own boundary
       if (word.sof) begin
         in_frame = 1;
         block = block_number;
         uncorr = word.uncorr;
+        frame_bypass = expect_bypass;
       end
       if (!in_frame || k != next_pair) begin
         in_frame = 0;
@@ -1925,7 +1929,7 @@ package acf_rx_model_pkg;
       record.gcc[n] = (n < record.gcc_count) ? 8'(field(info, OH_GCC_LSB + 8 * n, 8)) : 8'd0;
       record.chan = frame_chan;
       record.uncorr = uncorr;
-      record.mode_mismatch = record.mode.fec_bypass != expect_bypass;
+      record.mode_mismatch = record.mode.fec_bypass != frame_bypass;
 
       if (have_reference) begin
         if (record.counter == reference + 1) begin

@@ -18,6 +18,8 @@ module acf_pre_fec
   localparam logic [RUN_COUNT_W-1:0] RUN_FULL = RUN_COUNT_W'(PRE_FEC_RUN_FRAMES);
 
   logic [   CORR_INC_W:0] corrected;
+  logic [   CORR_INC_W:0] corrected_q1;
+  logic [   CORR_INC_W:0] corrected_q2;
   logic [      COUNT_W:0] sum;
   logic [    COUNT_W-1:0] sum_saturated;
   logic                   run_restart;
@@ -28,8 +30,20 @@ module acf_pre_fec
   logic [    COUNT_W-1:0] pre_fec_q;
 
   assign corrected     = {1'b0, corr_ones} + {1'b0, corr_zeros};
-  assign sum           = {1'b0, total_q} + (COUNT_W + 1)'(corrected);
+  assign sum           = {1'b0, total_q} + (COUNT_W + 1)'(corrected_q2);
   assign sum_saturated = sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+
+  // Delay the counts by the two deframer stages ahead of the frame start, so that
+  // a run opens and closes exactly on row pair 0 of a frame, also in catch-up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_q1 <= '0;
+      corrected_q2 <= '0;
+    end else begin
+      corrected_q1 <= corrected;
+      corrected_q2 <= corrected_q1;
+    end
+  end
 
   // Drop a partial run when the output stops
   assign run_restart   = rx_reset | ~rx_in_frame;
@@ -54,7 +68,7 @@ module acf_pre_fec
     end else if (run_restart) begin
       total_q <= '0;
     end else if (frame_start & (run_idle | run_complete)) begin
-      total_q <= COUNT_W'(corrected);
+      total_q <= COUNT_W'(corrected_q2);
     end else if (~run_idle) begin
       total_q <= sum_saturated;
     end

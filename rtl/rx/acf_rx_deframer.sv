@@ -68,7 +68,7 @@ module acf_rx_deframer
   /* verilator lint_off UNUSEDSIGNAL */
   mode_id_t                           mode_id_field;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               fec_bypass_q3;
+  logic                               bypass_mismatch_q3;
   logic                               bdi_q3;
   logic       [         OH_BEI_W-1:0] bei_q3;
   logic                               reference_lost_q;
@@ -220,10 +220,12 @@ module acf_rx_deframer
     end
   end
 
+  // Judge the bypass flag in the frame start cycle, before the receive shadow
+  // loads, against the value that the output merge took for this frame.
   always_ff @(posedge clk) begin
     if (frame_word0) begin
       frame_counter_q3 <= info_q2[OH_FC_LSB+:OH_FC_W];
-      fec_bypass_q3 <= mode_id_field.fec_bypass;
+      bypass_mismatch_q3 <= mode_id_field.fec_bypass != ctl_deframer_fec_bypass;
       bdi_q3 <= info_q2[OH_BDI_LSB];
       bei_q3 <= info_q2[OH_BEI_LSB+:OH_BEI_W];
     end
@@ -299,8 +301,7 @@ module acf_rx_deframer
       deframer_ctl_mode_mismatch <= 1'b0;
     end else begin
       deframer_ctl_bei_valid <= overhead_valid_q3 & ~rx_srst;
-      deframer_ctl_mode_mismatch <= overhead_valid_q3 & ~rx_srst &
-          (fec_bypass_q3 != ctl_deframer_fec_bypass);
+      deframer_ctl_mode_mismatch <= overhead_valid_q3 & ~rx_srst & bypass_mismatch_q3;
     end
   end
 
