@@ -1967,6 +1967,8 @@ package acf_rx_model_pkg;
         if (was_running) deframer.restart();
         return out;
       end
+      // Judge the mode ID of a frame against the bypass its output used
+      if (out.word.valid && out.word.sof) deframer.expect_bypass = core.bypass_frame;
       if (out.word.valid) deframer.take(out.cycle, out.block, out.word);
       if (out.next_word.valid) deframer.take(out.cycle, out.block, out.next_word);
       if (was_running && !core.running) deframer.restart();

@@ -25,6 +25,9 @@ package acf_tb_rx_pkg;
 
   // Deframer and client adapter, two cycles each
   localparam int BACK_END_LAT = 4;
+  // The deframer starts a frame, and the receive shadows load, two cycles after row pair 0
+  // leaves the window
+  localparam int RX_BOUNDARY_LAT = 2;
   localparam int PORT_LAT_BASE = 46 + ALIGN_LAT + int'(GEN_LAT) + BACK_END_LAT;
   localparam int PORT_LAT_LIMIT = 64;
   localparam int MARKER_GOOD_CHUNKS = 8;
@@ -465,6 +468,8 @@ package acf_tb_rx_pkg;
     count_step_t frames_out[$];
     count_step_t bei[$];
     longint frame_starts[$];
+    longint boundaries[$];
+    longint boundary_due;
     longint frame_ends[$];
     longint uncorr_frames;
     longint corrected_bits;
@@ -486,6 +491,7 @@ package acf_tb_rx_pkg;
       uncorr_frames = 0;
       corrected_bits = 0;
       highest_w = 0;
+      boundary_due = -1;
     endfunction
 
     // Expect the GCC bytes of a frame once its GCC words are out of the window
@@ -546,6 +552,7 @@ package acf_tb_rx_pkg;
       if (srst && !srst_before) empty_gcc_fifo();
       if (srst || srst_next) drop_in_flight(cycle);
       srst_before = srst;
+      if (srst) boundary_due = -1;
       if (srst || !aligner.in_frame()) begin
         rx_shadow = rx_cfg;
         align_shadow = align_cfg;
@@ -555,7 +562,6 @@ package acf_tb_rx_pkg;
       in.srst = srst;
       in.w = w_of(rx_shadow);
       in.bypass = rx_shadow[3];
-      model.deframer.expect_bypass = rx_shadow[3];
 
       frames_before = model.deframer.frames.size();
       clients_before = model.deframer.clients.size();
@@ -571,11 +577,16 @@ package acf_tb_rx_pkg;
                  model.deframer.block, cycle, model.deframer.cut_pairs);
       if (out.w_in_use > highest_w) highest_w = out.w_in_use;
 
-      // Receive frame boundary
-      if (out.word.valid && out.word.sof) begin
+      // Receive frame boundary, where the shadows take the registers for the next cycle
+      if (boundary_due == cycle) begin
         rx_shadow = rx_cfg;
         align_shadow = align_cfg;
+        boundaries.push_back(cycle);
+        boundary_due = -1;
+      end
+      if (out.word.valid && out.word.sof) begin
         frame_starts.push_back(cycle);
+        boundary_due = cycle + RX_BOUNDARY_LAT;
       end
 
       // Counter steps at the window output

@@ -75,8 +75,16 @@
         start.bei = int'(acf_deframer_model::field(predictor.model.deframer.info, OH_BEI_LSB,
                                                    OH_BEI_W));
         output_starts.push_back(start);
-        line_cfg = rx_env.reg_before(REG_LINE_CFG, int'(start.cycle));
+        line_cfg = rx_env.reg_before(REG_LINE_CFG, int'(start.cycle) + RX_BOUNDARY_LAT);
         output_looped.push_back(line_cfg[LINE_CLIENT_LOOPBACK]);
+      end
+
+      // Look again until the writes before the boundary of the last start are all logged
+      if (output_starts.size() != 0 &&
+          vif.cycle <= output_starts[$].cycle + RX_BOUNDARY_LAT) begin
+        logic [31:0] line_cfg;
+        line_cfg = rx_env.reg_before(REG_LINE_CFG, int'(output_starts[$].cycle) + RX_BOUNDARY_LAT);
+        output_looped[output_looped.size()-1] = line_cfg[LINE_CLIENT_LOOPBACK];
       end
       if (loop_filter) drop_looped_frames();
     end
