@@ -232,7 +232,7 @@
       mismatch = bound_model_mismatch(poll.counter);
       checked++;
       env.report.note($sformatf(
-                      "%s: frame %0d (counter %0d) bypass %0d by the specification; model output %s, MODE_MISMATCH %0d; design output %s, STATUS.MODE_MISMATCH %0d, IRQ bit %0d",
+                      "%s: frame %0d (counter %0d) bypass %0d by the specification; model output %0s, MODE_MISMATCH %0d; design output %0s, STATUS.MODE_MISMATCH %0d, IRQ bit %0d",
                       what, poll.index, poll.counter, expected,
                       model_raw[poll.counter] ? "raw" : "corrected", mismatch,
                       port_raw[poll.counter] ? "raw" : "corrected", status, irq));
@@ -241,7 +241,7 @@
       if (model_raw[poll.counter] != expected || mismatch != int'(expected)) begin
         wrong_model++;
         env.report.check(1'b0, $sformatf(
-                         "%s: model frame %0d (counter %0d) output %s with MODE_MISMATCH %0d, the specification gives bypass %0d",
+                         "%s: model frame %0d (counter %0d) output %0s with MODE_MISMATCH %0d, the specification gives bypass %0d",
                          what, poll.index, poll.counter,
                          model_raw[poll.counter] ? "raw" : "corrected", mismatch, expected));
       end
@@ -250,13 +250,13 @@
       if (port_raw[poll.counter] != expected) begin
         wrong_port++;
         env.report.check(1'b0, $sformatf(
-                         "%s: frame %0d (counter %0d) left m_client %s, expected %s", what,
+                         "%s: frame %0d (counter %0d) left m_client %0s, expected %0s", what,
                          poll.index, poll.counter, port_raw[poll.counter] ? "uncorrected" : "corrected",
                          expected ? "uncorrected" : "corrected"));
         rx_env.scoreboard.record_failure(rx_env.predictor.frame_starts[poll.index], $sformatf(
-                                         "frame %0d output %s", poll.counter,
+                                         "frame counter %0d output %0s", poll.counter,
                                          expected ? "uncorrected" : "corrected"), $sformatf(
-                                         "%s", port_raw[poll.counter] ? "uncorrected" : "corrected"));
+                                         "%0s", port_raw[poll.counter] ? "uncorrected" : "corrected"));
       end
       if (status != expected) begin
         wrong_port++;
@@ -264,7 +264,7 @@
                          "%s: STATUS 0x%08h in frame %0d (counter %0d), MODE_MISMATCH expected %0d",
                          what, poll.status, poll.index, poll.counter, expected));
         rx_env.scoreboard.record_failure(rx_env.predictor.frame_starts[poll.index] + BOUND_POLL_PHASE,
-                                         $sformatf("STATUS.MODE_MISMATCH %0d in frame %0d", expected,
+                                         $sformatf("STATUS.MODE_MISMATCH %0d in frame counter %0d", expected,
                                                    poll.counter), $sformatf("%0d", status));
       end
       if ((expected && !irq) || (!expected && !earlier && irq)) begin
@@ -273,7 +273,7 @@
                          "%s: IRQ_STATUS 0x%08h in frame %0d (counter %0d), mode mismatch bit expected %0d",
                          what, poll.irq_status, poll.index, poll.counter, expected));
         rx_env.scoreboard.record_failure(rx_env.predictor.frame_starts[poll.index] + BOUND_POLL_PHASE,
-                                         $sformatf("IRQ_STATUS bit 9 %0d in frame %0d", expected,
+                                         $sformatf("IRQ_STATUS bit 9 %0d in frame counter %0d", expected,
                                                    poll.counter), $sformatf("%0d", irq));
       end
     end
