@@ -143,7 +143,12 @@ path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 lines = open(path).read().split("\n")
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
-  if (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 STOP_AT_FAIL=1 dv/scripts/run_tests.sh > run.log 2>&1); then
+  local rc cpu TIMEFORMAT='%U %S'
+  { time (cd "$copy" && BUILD_DIR=build TESTS="$test" JOBS=2 STOP_AT_FAIL=1 dv/scripts/run_tests.sh > run.log 2>&1); } 2> "$copy/run.time"
+  rc=$?
+  cpu=$(awk '{printf "%d", $1 + $2 + 0.5}' "$copy/run.time")
+  echo "$id $((SECONDS - started)) $cpu" >> "$build_dir/cpu.txt"
+  if [[ $rc -eq 0 ]]; then
     echo "SURVIVED $id ($unit, $class) against $test in $((SECONDS - started)) s"
     return
   fi
@@ -162,7 +167,7 @@ open(path, "w").write("\n".join(lines))' "$copy/$file" "$number" "$new"
     fi
   done
   if [[ ${#catchers[@]} -gt 0 ]]; then
-    echo "KILLED $id ($unit, $class) by ${catchers[*]} in $((SECONDS - started)) s"
+    echo "KILLED $id ($unit, $class) by ${catchers[*]} in $((SECONDS - started)) s, $cpu s of CPU"
     rm -rf "$copy"
   else
     echo "TIMEOUT $id ($unit, $class) ran into the wall-clock time-out in ${timeouts[*]:-no test}"
@@ -206,6 +211,7 @@ run() {
   build_dir=$(realpath "$build_dir")
   results="$build_dir/results.txt"
   : > "$results"
+  : > "$build_dir/cpu.txt"
 
   # Share one compiler cache between the copies, with ungrouped C++ so that a
   # mutant recompiles only the generated files it changes
@@ -283,6 +289,7 @@ run() {
   killed=$(grep -c '^KILLED' "$results")
   survived=$(grep -c -v '^KILLED' "$results")
   echo "mutants: $skipped rows of units not yet in the run"
+  echo "mutants: the rows took $(awk '{sum += $3} END {print sum + 0}' "$build_dir/cpu.txt") s of CPU, by row in $build_dir/cpu.txt"
 
   # Judge the unmutated sources by the other test run, waiting for its verdicts
   if [[ -n "$base_results" ]] && ! base_verdicts "$base_results" "$tests"; then

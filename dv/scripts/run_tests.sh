@@ -51,61 +51,10 @@ if [[ ${#entries[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Build the testbenches, two compile jobs each, and mark each one done
-build_one() {
-  local bench=$1 compile_jobs=$2
-  if verilator "${verilator_flags[@]}" -j "$compile_jobs" --top-module "tb_$bench" \
-      -Mdir "$build_dir/tb_$bench" -o "Vtb_$bench" -f "dv/tb/$bench/files.f" \
-      > "$build_dir/logs/build_$bench.log" 2>&1; then
-    echo "run_tests: built tb_$bench in $(grep -o 'Walltime [0-9.]* s' "$build_dir/logs/build_$bench.log" | head -1)"
-  else
-    echo "run_tests: build of tb_$bench failed, see $build_dir/logs/build_$bench.log"
-    tail -n 20 "$build_dir/logs/build_$bench.log"
-  fi
-  touch "$build_dir/tb_$bench.done"
-}
-
-# Remove the old binaries and marks first, so a failed build never runs stale code
-mapfile -t benches < <(printf '%s\n' "${entries[@]}" | awk '{print $2}' | sort -u)
-for bench in "${benches[@]}"; do
-  rm -f "$build_dir/tb_$bench/Vtb_$bench" "$build_dir/tb_$bench.done"
-done
-
-# Start the top-level testbench first with most of the compile jobs, because
-# its build is the longest, and build the unit testbenches beside it. The
-# builds run in their own process group, so that a stopped list can end them.
-echo "run_tests: building ${#benches[@]} testbenches"
-build_all() {
-  local bench unit_slots=1 running=0 top_jobs=0
-  for bench in "${benches[@]}"; do
-    if [[ "$bench" == top ]]; then
-      top_jobs=$(( jobs > 4 ? jobs - 2 : 2 ))
-      build_one top "$top_jobs" &
-      unit_slots=0
-    fi
-  done
-  unit_slots=$(( unit_slots + (jobs - top_jobs) / 2 ))
-  [[ $unit_slots -lt 1 ]] && unit_slots=1
-  for bench in "${benches[@]}"; do
-    [[ "$bench" == top ]] && continue
-    build_one "$bench" 2 &
-    running=$((running + 1))
-    if [[ $running -ge $unit_slots ]]; then
-      wait -n
-      running=$((running - 1))
-    fi
-  done
-  wait
-}
-set -m
-build_all &
-build_pid=$!
-set +m
-
-# Order the tests by the durations of an earlier full run. The list runs the
-# unit tests first, since their testbenches are ready long before the top-level
-# one, and within each group the longest first. A list that stops at its first
-# failure runs the shortest first instead. A test without a duration counts as long.
+# Order the tests by the durations of an earlier full run, the longest first.
+# A list that stops at its first failure runs the unit tests first and the
+# shortest first instead, so that a catch needs no top-level testbench. A test
+# without a duration counts as long.
 durations=${DURATIONS:-dv/tests/durations.txt}
 declare -A seconds_of=()
 if [[ -f "$durations" ]]; then
@@ -117,9 +66,9 @@ fi
 order_key() {
   local name=$1 bench=$2 seconds=${seconds_of[$1]:-100000}
   if [[ -n "${STOP_AT_FAIL:-}" ]]; then
-    printf '%08d' "$seconds"
+    printf '%d%08d' "$([[ "$bench" == top ]] && echo 1 || echo 0)" "$seconds"
   else
-    printf '%d%08d' "$([[ "$bench" == top ]] && echo 1 || echo 0)" "$((99999999 - seconds))"
+    printf '%08d' "$((99999999 - seconds))"
   fi
 }
 mapfile -t entries < <(for entry in "${entries[@]}"; do
@@ -127,27 +76,61 @@ mapfile -t entries < <(for entry in "${entries[@]}"; do
     printf '%s\t%s\n' "$(order_key "$name" "$bench")" "$entry"
   done | sort -s -k1,1 | cut -f2-)
 
-# Run one test and judge it by exit code and closing line
+# Build the unit testbenches in the order of the total time of their tests
+declare -A bench_seconds=()
+for entry in "${entries[@]}"; do
+  read -r name bench _ <<< "$entry"
+  bench_seconds[$bench]=$(( ${bench_seconds[$bench]:-0} + ${seconds_of[$name]:-100000} ))
+done
+mapfile -t benches < <(for bench in "${!bench_seconds[@]}"; do
+    printf '%d\t%08d\t%s\n' "$([[ "$bench" == top ]] && echo 0 || echo 1)" \
+      "$((99999999 - ${bench_seconds[$bench]}))" "$bench"
+  done | sort | cut -f3)
+
+# Remove the old binaries first, so a failed build never runs stale code
+for bench in "${benches[@]}"; do
+  rm -f "$build_dir/tb_$bench/Vtb_$bench"
+done
+results_file="$build_dir/logs/results.txt"
+cpu_file="$build_dir/logs/cpu.txt"
+: > "$results_file"
+: > "$cpu_file"
+
+# Build one testbench and report its wall and CPU seconds
+build_one() {
+  local bench=$1 compile_jobs=$2 started=$SECONDS rc cpu TIMEFORMAT='%U %S'
+  { time verilator "${verilator_flags[@]}" -j "$compile_jobs" --top-module "tb_$bench" \
+      -Mdir "$build_dir/tb_$bench" -o "Vtb_$bench" -f "dv/tb/$bench/files.f" \
+      > "$build_dir/logs/build_$bench.log" 2>&1; } 2> "$build_dir/logs/build_$bench.time"
+  rc=$?
+  cpu=$(awk '{printf "%d", $1 + $2 + 0.5}' "$build_dir/logs/build_$bench.time")
+  echo "build tb_$bench $((SECONDS - started)) $cpu" >> "$cpu_file"
+  if [[ $rc -eq 0 && -x "$build_dir/tb_$bench/Vtb_$bench" ]]; then
+    echo "run_tests: built tb_$bench in $((SECONDS - started)) s, $cpu s of CPU"
+  else
+    echo "run_tests: build of tb_$bench failed, see $build_dir/logs/build_$bench.log"
+    tail -n 20 "$build_dir/logs/build_$bench.log"
+    return 1
+  fi
+}
+
+# Run one test, judge it by exit code and closing line, and keep its verdict
 run_one() {
   local name=$1 bench=$2 known=$3
   shift 3
   local log="$build_dir/logs/$name.log"
   local binary="$build_dir/tb_$bench/Vtb_$bench"
-  local verdict=FAIL started
+  local verdict=FAIL started=$SECONDS rc cpu=0 TIMEFORMAT='%U %S'
   local coverage_args=()
-
-  # Wait for the testbench, and time the test from its start
-  while [[ ! -e "$build_dir/tb_$bench.done" ]]; do
-    sleep 5
-  done
-  started=$SECONDS
   if [[ "$coverage" != 0 ]]; then
     rm -f "$build_dir/coverage/$name.dat"
     coverage_args=(+verilator+coverage+file+"$build_dir/coverage/$name.dat")
   fi
   if [[ -x "$binary" ]]; then
-    nice -n 5 timeout 900 "$binary" +verilator+rand+reset+2 "${coverage_args[@]}" "$@" > "$log" 2>&1
-    local rc=$?
+    { time nice -n 5 timeout 900 "$binary" +verilator+rand+reset+2 "${coverage_args[@]}" "$@" \
+        > "$log" 2>&1; } 2> "$build_dir/logs/$name.time"
+    rc=$?
+    cpu=$(awk '{printf "%d", $1 + $2 + 0.5}' "$build_dir/logs/$name.time")
     if [[ $rc -eq 124 ]]; then
       echo "run_tests: wall-clock time-out after 900 s" >> "$log"
     fi
@@ -157,49 +140,161 @@ run_one() {
   else
     echo "no binary for tb_$bench" > "$log"
   fi
-  echo "$verdict $known $name $((SECONDS - started))"
+  echo "test $name $((SECONDS - started)) $cpu" >> "$cpu_file"
+  echo "$verdict $known $name $((SECONDS - started))" > "$build_dir/logs/$name.verdict"
+}
 
-  # Stop the list at the first unexpected failure when asked, since one catch decides a mutant
-  if [[ -n "${STOP_AT_FAIL:-}" && "$verdict" == FAIL && "$known" != known ]]; then
-    exit 255
+# Print and keep the verdict of one finished test
+report_one() {
+  local name=$1 verdict known seconds
+  if ! read -r verdict known name seconds < "$build_dir/logs/$name.verdict"; then
+    verdict=FAIL known=- seconds=0
+    echo "run_tests: $name left no verdict" >> "$build_dir/logs/$name.log"
+  fi
+  rm -f "$build_dir/logs/$name.verdict"
+  echo "$verdict $known $name $seconds" >> "$results_file"
+  if [[ "$known" == "known" ]]; then
+    if [[ "$verdict" == PASS ]]; then
+      echo "run_tests: $name passed in $seconds s but is listed as a known issue"
+    else
+      echo "run_tests: $name failed in $seconds s, listed as a known issue"
+    fi
+  elif [[ "$verdict" == PASS ]]; then
+    echo "run_tests: $name passed in $seconds s"
+  else
+    echo "run_tests: $name FAILED in $seconds s, log $build_dir/logs/$name.log"
+    tail -5 "$build_dir/logs/$name.log"
+    [[ -n "${STOP_AT_FAIL:-}" ]] && stopped=1
   fi
 }
-export -f run_one
-export build_dir coverage
 
-run_parallel=$jobs
-[[ -n "${STOP_AT_FAIL:-}" ]] && run_parallel=1
-results_file="$build_dir/logs/results.txt"
-: > "$results_file"
-printf '%s\n' "${entries[@]}" | xargs -P "$run_parallel" -L 1 bash -c 'run_one "$@"' _ 2> /dev/null |
-  while read -r verdict known name seconds; do
-    [[ -z "$verdict" ]] && continue
-    echo "$verdict $known $name $seconds" >> "$results_file"
-    if [[ "$known" == "known" ]]; then
-      if [[ "$verdict" == PASS ]]; then
-        echo "run_tests: $name passed in $seconds s but is listed as a known issue"
-      else
-        echo "run_tests: $name failed in $seconds s, listed as a known issue"
-      fi
-    elif [[ "$verdict" == PASS ]]; then
-      echo "run_tests: $name passed in $seconds s"
+# Share the cores between builds and tests. The top-level testbench starts
+# first with most of the compile jobs, because its build and tests are the
+# critical path, and the unit testbenches are built beside it. A test takes a
+# slot only once its testbench is built. A list that stops at its first
+# failure runs one test at a time and builds a testbench only when the next
+# test needs it.
+declare -A bench_state=() pid_kind=() pid_name=()
+for bench in "${benches[@]}"; do
+  bench_state[$bench]=waiting
+done
+top_jobs=$(( jobs > 4 ? jobs - 2 : 2 ))
+pending=("${entries[@]}")
+echo "run_tests: ${#entries[@]} tests on ${#benches[@]} testbenches, $jobs jobs"
+running_tests=0 building_top=0 building_units=0 stopped=0
+
+start_build() {
+  local bench=$1 compile_jobs=2
+  [[ "$bench" == top ]] && compile_jobs=$top_jobs
+  echo "run_tests: building tb_$bench with $compile_jobs compile jobs"
+  bench_state[$bench]=building
+  set -m
+  build_one "$bench" "$compile_jobs" &
+  set +m
+  pid_kind[$!]=build
+  pid_name[$!]=$bench
+  if [[ "$bench" == top ]]; then
+    building_top=1
+  else
+    building_units=$((building_units + 1))
+  fi
+}
+
+# Start the builds that the free cores allow
+start_builds() {
+  local bench name load
+  if [[ -n "${STOP_AT_FAIL:-}" ]]; then
+    [[ $((building_top + building_units + running_tests)) -gt 0 || ${#pending[@]} -eq 0 ]] && return
+    read -r name bench _ <<< "${pending[0]}"
+    [[ "${bench_state[$bench]}" == waiting ]] && start_build "$bench"
+    return
+  fi
+  [[ "${bench_state[top]:-}" == waiting ]] && start_build top
+  for bench in "${benches[@]}"; do
+    [[ "${bench_state[$bench]}" == waiting ]] || continue
+    load=$(( building_top * top_jobs + building_units ))
+    [[ $building_units -ge 1 && $load -ge $jobs ]] && break
+    start_build "$bench"
+  done
+}
+
+# Start the longest pending tests whose testbench is built, or in a list that
+# stops at its first failure the next test once the one before has passed
+start_test() {
+  local name=$1 bench=$2 known=$3 plusargs
+  read -r -a plusargs <<< "$4"
+  run_one "$name" "$bench" "$known" "${plusargs[@]}" &
+  pid_kind[$!]=test
+  pid_name[$!]=$name
+  running_tests=$((running_tests + 1))
+}
+start_tests() {
+  local entry name bench known rest kept=()
+  if [[ -n "${STOP_AT_FAIL:-}" ]]; then
+    [[ $running_tests -gt 0 || ${#pending[@]} -eq 0 ]] && return
+    read -r name bench known rest <<< "${pending[0]}"
+    [[ "${bench_state[$bench]}" == building || "${bench_state[$bench]}" == waiting ]] && return
+    start_test "$name" "$bench" "$known" "$rest"
+    pending=("${pending[@]:1}")
+    return
+  fi
+  for entry in "${pending[@]}"; do
+    read -r name bench known rest <<< "$entry"
+    if [[ $(( running_tests + building_top * top_jobs + building_units )) -lt $jobs ]] &&
+        [[ "${bench_state[$bench]}" == built || "${bench_state[$bench]}" == failed ]]; then
+      start_test "$name" "$bench" "$known" "$rest"
     else
-      echo "run_tests: $name FAILED in $seconds s, log $build_dir/logs/$name.log"
-      tail -5 "$build_dir/logs/$name.log"
+      kept+=("$entry")
     fi
   done
+  pending=("${kept[@]}")
+}
 
-# End the builds that a stopped list no longer needs, and wait for the others
-if [[ -n "${STOP_AT_FAIL:-}" ]] && grep -q '^FAIL - ' "$results_file"; then
-  kill -- "-$build_pid" 2> /dev/null
-fi
-wait "$build_pid" 2> /dev/null
+while true; do
+  if [[ $stopped -eq 0 ]]; then
+    start_builds
+    start_tests
+  fi
+  [[ ${#pid_kind[@]} -eq 0 ]] && break
+  finished=
+  wait -n -p finished
+  rc=$?
+  [[ -z "$finished" || -z "${pid_kind[$finished]:-}" ]] && continue
+  kind=${pid_kind[$finished]}
+  name=${pid_name[$finished]}
+  unset "pid_kind[$finished]" "pid_name[$finished]"
+  if [[ "$kind" == build ]]; then
+    if [[ "$name" == top ]]; then
+      building_top=0
+    else
+      building_units=$((building_units - 1))
+    fi
+    if [[ $rc -eq 0 ]]; then
+      bench_state[$name]=built
+    else
+      bench_state[$name]=failed
+    fi
+  else
+    running_tests=$((running_tests - 1))
+    report_one "$name"
+  fi
+
+  # End the builds that a stopped list no longer needs
+  if [[ $stopped -ne 0 ]]; then
+    for pid in "${!pid_kind[@]}"; do
+      [[ "${pid_kind[$pid]}" == build ]] && kill -- "-$pid" 2> /dev/null
+    done
+  fi
+done
+
 build_failed=0
 for bench in "${benches[@]}"; do
-  if [[ ! -x "$build_dir/tb_$bench/Vtb_$bench" ]]; then
+  if [[ "${bench_state[$bench]}" == failed ]]; then
     build_failed=1
   fi
 done
+total_cpu=$(awk '{sum += $4} END {print sum + 0}' "$cpu_file")
+echo "run_tests: $(grep -c '^build ' "$cpu_file") builds and $(grep -c '^test ' "$cpu_file") tests took $total_cpu s of CPU, by item in $cpu_file"
 
 # Count the verdicts, and fail a list that left any test without one
 passed=$(grep -c '^PASS - ' "$results_file")
