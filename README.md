@@ -383,5 +383,5 @@ acf_gcc_rx_fifo did not finish in the time available.
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
 | TX_SRST does not restart the line PRBS generator or the error insertion | The interface specification holds both in reset while TX_SRST is set. The line stage only restarts them when they are switched on or the gap changes, and it drops even that restart when it falls in TX_SRST, because no word is sent then. After the release the generator and the group count go on from their state before the reset. This was found by reading the line stage for the M26 miter, and no test covers it yet |
-| `.ci/run` has not been timed in full since its scheduling changed | `make test` now shares the cores between testbench builds and tests. A test takes a slot only once its testbench is built, the unit testbenches are built beside `tb_top` in the order of the time of their tests, and the top-level tests start as soon as `tb_top` is built. A mutant row runs its unit tests first, shortest first, and builds a testbench only when its next test needs it, so a row caught by a unit test never builds `tb_top`. Every build, test and mutant row and every CI step now reports its CPU seconds (`build/test/logs/cpu.txt`, `build/mutants/cpu.txt` and the step lines of `.ci/run`). The pieces were measured in CPU seconds (user and system) on the shared 8-core machine at a load average of 25 to 75. The cold build of `tb_top` took 984 s, 86 s of it in Verilator. A mutant row against top-level tests (M51) took 121 s, almost all of it for the rebuild of `tb_top` through the compiler cache. `make lint` took 132 s, `make formal` 32 s and `make vectors` 21 s. The ten unit testbenches took 1,450 s to build cold, the largest `tb_dec_core` (468 s) and `tb_frame_aligner` (377 s). The first 28 unit tests to finish took 563 s for 2,681 s of listed time, which puts the 68 unit tests at about 650 s. Two mutant rows against unit tests took 11 s (M25) and 53 s (M27). Seven top-level tests used between 0.21 and 0.45 of their time in `dv/tests/durations.txt` as CPU seconds, 0.375 in total, which puts the 102 top-level tests at about 2,600 s. With about 1,800 s for the 28 mutant rows that run (10 of them rebuild `tb_top`) and about 200 s for `make elab` and `make coverage`, a whole `.ci/run` needs about 7,900 s of CPU, or about 66 minutes on 2 cores that never idle. The critical path, the build of `tb_top` and then its longest test (116 s of CPU for `rx_random_resets`), is far shorter. On 8 cores the same work is about 17 minutes per core. These are estimates. A clean-clone `.ci/run` with an empty HOME under `taskset -c 4-7` was stopped after 25 minutes, with `tb_top` still compiling, because the machine had run out of memory, so neither the CPU seconds of a whole run nor a run on 2 cores has been measured. `make elab` was killed by the kernel for lack of memory at 6.9 GB and 103 s of CPU, and stopped in the clean-clone run to free memory, so its CPU seconds are not known and the CI machine needs more than 7 GB for it. `dv/tests/durations.txt` still holds the wall seconds of the last 8-core run. `make durations` now writes the CPU seconds of each test and should be run after the next full `make test` |
+| `.ci/run` has not been timed in full since its scheduling changed | `make test` now shares the cores between testbench builds and tests. A test takes a slot only once its testbench is built, the unit testbenches are built beside `tb_top` in the order of the time of their tests, and the top-level tests start as soon as `tb_top` is built. A mutant row runs its unit tests first, shortest first, and builds a testbench only when its next test needs it, so a row caught by a unit test never builds `tb_top`. Every build, test and mutant row and every CI step now reports its CPU seconds (`build/test/logs/cpu.txt`, `build/mutants/cpu.txt` and the step lines of `.ci/run`). The pieces were measured in CPU seconds (user and system) on the shared 8-core machine at a load average of 25 to 75. The cold build of `tb_top` took 984 s, 86 s of it in Verilator. A mutant row against top-level tests (M51) took 121 s, almost all of it for the rebuild of `tb_top` through the compiler cache. `make lint` took 132 s, `make formal` 32 s and `make vectors` 21 s. The ten unit testbenches took 1,450 s to build cold, the largest `tb_dec_core` (468 s) and `tb_frame_aligner` (377 s). Their 68 tests all passed and took 616 s, 0.20 of their listed time. Two mutant rows against unit tests took 11 s (M25) and 53 s (M27). Seven top-level tests used between 0.21 and 0.45 of their time in `dv/tests/durations.txt` as CPU seconds, 0.375 in total, which puts the 102 top-level tests at about 2,600 s. With about 1,800 s for the 28 mutant rows that run (10 of them rebuild `tb_top`) and about 200 s for `make elab` and `make coverage`, a whole `.ci/run` needs about 7,850 s of CPU, or about 65 minutes on 2 cores that never idle. The critical path, the build of `tb_top` and then its longest test (116 s of CPU for `rx_random_resets`), is far shorter. On 8 cores the same work is about 16 minutes per core. These are estimates. A clean-clone `.ci/run` with an empty HOME under `taskset -c 4-7` was stopped after 25 minutes, with `tb_top` still compiling, because the machine had run out of memory, so neither the CPU seconds of a whole run nor a run on 2 cores has been measured. `make elab` was killed by the kernel for lack of memory at 6.9 GB and 103 s of CPU, and stopped in the clean-clone run to free memory, so its CPU seconds are not known and the CI machine needs more than 7 GB for it. `dv/tests/durations.txt` still holds the wall seconds of the last 8-core run. `make durations` now writes the CPU seconds of each test and should be run after the next full `make test` |
 | The acceptance proofs have not finished, and the acceptance checker is not bound in simulation | `make formal-open` runs the two request stages and the acceptance cycle at 4 lanes, reading package copies written by `dv/formal/small_pkg.py`, in two jobs, `acf_accept` (syndrome queues, room, deferred lanes) and `acf_accept_masks` (flip-map masks). Neither has finished on the shared machine: k-induction of depth 2 with Yices passed its base cases but had not closed after 30 minutes, and PDR had proved two of the five properties of `acf_accept` (`eligible_ok`, `deferred_ok`) when it was stopped. Both jobs are therefore kept out of `make formal` (`dv/formal/open_jobs.txt`). The planted faults F7 and F8 were each caught by a bounded run of depth 4. The checker `acf_accept_chk` holds the same properties as concurrent assertions. Bound in the decoding-core testbench before the closing store was added, it held in `dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and `dec_core_burst_16_adjacent_w2`, and `dec_core_wseq_6-2` ran into the 900 s wall-clock limit of that run on a loaded machine with no assertion reported. The checker now takes the stored flips as not deferred, but it has not been run since, and its cost in simulation is not measured, so it is bound in no testbench of `make test` yet, only in the proof harness. The acceptance is checked against the model in every cycle of the `dec_core_*` tests |
