@@ -46,9 +46,9 @@ module acf_pre_fec
   end
 
   // Drop a partial run when the output stops
-  assign run_restart   = rx_reset | ~rx_in_frame;
-  assign run_idle      = (frames_q == '0);
-  assign run_complete  = frame_start & (frames_q == RUN_FULL);
+  assign run_restart  = rx_reset | ~rx_in_frame;
+  assign run_idle     = (frames_q == '0);
+  assign run_complete = frame_start & (frames_q == RUN_FULL);
 
   // Count the frames of the run
   always_ff @(posedge clk or negedge rst_n) begin
