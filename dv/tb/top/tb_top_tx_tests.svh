@@ -61,6 +61,33 @@
     env.tx_finish();
   endtask
 
+  // Restart the line PRBS and the error insertion at each TX_SRST
+  task automatic test_tx_srst_line();
+    env.tx_start(CHAN_1X400);
+    env.client.enabled = 1'b1;
+    env.wait_frames(1);
+    env.report.note("PRBS generator on");
+    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_PRBS_GEN);
+    env.wait_frames(2, 100);
+    env.report.note("TX_SRST set in mid-frame with the PRBS generator on");
+    env.tx_reset(1'b1);
+    env.wait_cycles(40);
+    env.tx_reset(1'b0);
+    env.wait_frames(2, 100);
+
+    // Move to error insertion and reset again part way into a gap
+    env.report.note("error ratio 1/777 instead of the PRBS");
+    env.apb.write(REG_ERR_GAP, 32'd777);
+    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_ERR_RATIO);
+    env.wait_frames(2, 100);
+    env.report.note("TX_SRST set in mid-frame with error insertion on");
+    env.tx_reset(1'b1);
+    env.wait_cycles(40);
+    env.tx_reset(1'b0);
+    env.wait_frames(3);
+    env.tx_finish();
+  endtask
+
   // Error insertion by ratio, with gap changes and the lower limit
   task automatic test_tx_err_ratio();
     env.tx_start(CHAN_1X400);
@@ -383,6 +410,7 @@
       "tx_inactive": test_tx_inactive();
       "tx_chan_change": test_tx_chan_change();
       "tx_srst": test_tx_srst();
+      "tx_srst_line": test_tx_srst_line();
       "apb_regs": test_apb_regs();
       default: $fatal(1, "tb_top: unknown test %s", name);
     endcase
