@@ -190,7 +190,9 @@ module acf_line_stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_offset <= '0;
-    end else if (encoder_line_word.valid && !tx_srst) begin
+    end else if (tx_srst) begin
+      err_offset <= ERR_POS_W'(ctl_line_err_gap) - 1'b1;
+    end else if (encoder_line_word.valid) begin
       err_offset <= err_next_offset;
     end
   end
@@ -199,7 +201,9 @@ module acf_line_stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prbs_state <= '1;
-    end else if (encoder_line_word.valid && eff_prbs_gen_en && !tx_srst) begin
+    end else if (tx_srst) begin
+      prbs_state <= '1;
+    end else if (encoder_line_word.valid && eff_prbs_gen_en) begin
       prbs_state <= prbs_next_state(eff_prbs_state);
     end
   end
