@@ -104,7 +104,8 @@ durations:
 
 # Run the long tests that stay outside CI
 regress:
-	BUILD_DIR=$(BUILD_DIR)/regress JOBS=$(JOBS) TEST_LIST=dv/tests/regress.txt dv/scripts/run_tests.sh
+	BUILD_DIR=$(BUILD_DIR)/regress JOBS=$(JOBS) TEST_LIST=dv/tests/regress.txt TEST_TIME_LIMIT=7200 \
+	  dv/scripts/run_tests.sh
 
 # Read the whole design into Yosys and check its structure
 elab:

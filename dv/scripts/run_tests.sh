@@ -8,6 +8,7 @@ build_dir=${BUILD_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
 list=${TEST_LIST:-dv/tests/tests.txt}
 filter=${TESTS:-}
+time_limit=${TEST_TIME_LIMIT:-900}
 # Compile the C++ lightly, because the wide datapaths make -Os builds take minutes.
 # Keep loops as loops: unrolling the decoding core's request loops gave about
 # 500 MB of C++ and builds of over an hour, against a few minutes without.
@@ -146,10 +147,10 @@ run_one() {
     coverage_args=(+verilator+coverage+file+"$build_dir/coverage/$name.dat")
   fi
   if [[ -x "$binary" ]]; then
-    nice -n 5 timeout 900 "$binary" +verilator+rand+reset+2 "${coverage_args[@]}" "$@" > "$log" 2>&1
+    nice -n 5 timeout "$time_limit" "$binary" +verilator+rand+reset+2 "${coverage_args[@]}" "$@" > "$log" 2>&1
     local rc=$?
     if [[ $rc -eq 124 ]]; then
-      echo "run_tests: wall-clock time-out after 900 s" >> "$log"
+      echo "run_tests: wall-clock time-out after $time_limit s" >> "$log"
     fi
     if [[ $rc -eq 0 ]] && grep -Eq ': [1-9][0-9]* passed, 0 failed$' "$log"; then
       verdict=PASS
