@@ -61,29 +61,26 @@
     env.tx_finish();
   endtask
 
-  // Restart the line PRBS and the error insertion at each TX_SRST
+  // Restart the error insertion at each TX_SRST
+  // The PRBS generator is left out, because the scoreboard finds frame 0 of
+  // each epoch by its marker, which the generator replaces. The first error
+  // after a restart falls in bit ERR_GAP - 1 of word 0, clear of the marker.
   task automatic test_tx_srst_line();
+    acf_tb_random random;
+    random = new(seed);
     env.tx_start(CHAN_1X400);
     env.client.enabled = 1'b1;
     env.wait_frames(1);
-    env.report.note("PRBS generator on");
-    env.apb.write(REG_LINE_CFG, 32'h1 << LINE_PRBS_GEN);
-    env.wait_frames(2, 100);
-    env.report.note("TX_SRST set in mid-frame with the PRBS generator on");
-    env.tx_reset(1'b1);
-    env.wait_cycles(40);
-    env.tx_reset(1'b0);
-    env.wait_frames(2, 100);
-
-    // Move to error insertion and reset again part way into a gap
-    env.report.note("error ratio 1/777 instead of the PRBS");
+    env.report.note("error ratio 1/777");
     env.apb.write(REG_ERR_GAP, 32'd777);
     env.apb.write(REG_LINE_CFG, 32'h1 << LINE_ERR_RATIO);
-    env.wait_frames(2, 100);
-    env.report.note("TX_SRST set in mid-frame with error insertion on");
-    env.tx_reset(1'b1);
-    env.wait_cycles(40);
-    env.tx_reset(1'b0);
+    repeat (2) begin
+      env.wait_frames(2, 40 + random.below(200));
+      env.report.note("TX_SRST set in mid-frame with error insertion on");
+      env.tx_reset(1'b1);
+      env.wait_cycles(40 + random.below(400));
+      env.tx_reset(1'b0);
+    end
     env.wait_frames(3);
     env.tx_finish();
   endtask
