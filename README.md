@@ -27,7 +27,7 @@ overall parity bit.
 | Receive front end | Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level |
 | Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (`dec_core_shrink_fail_6-2`, `dec_core_catchup_6-4`, `dec_core_accept_w2`, `dec_core_store_full_w2`, `dec_core_burst_16_adjacent_w2`, `dec_core_miscorrect_w2`). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that `m_client_tvalid` is high in exactly the cycles of the slot map |
 | Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (`cn_marker_1279`, `cn_marker_errors`) |
-| Line side and resets | PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (`ln_err_*`, `ln_prbs_burst`), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (`gl_*`). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset (`ln_*_srst`, `ln_rst_n*`, `rs_*`) |
+| Line side and resets | PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (`ln_err_*`, `ln_prbs_burst`), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (`gl_*`). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset, and the error insertion restarting at each TX_SRST (`ln_*_srst`, `ln_rst_n*`, `rs_*`, `tx_srst_line`) |
 | Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (`mn_*`). Both testbenches take the register offsets and fields from `sw/acf_regs.h`, and every top-level test compares the header with the registers first |
 
 ## Documents
@@ -382,6 +382,6 @@ acf_gcc_rx_fifo did not finish in the time available.
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
-| TX_SRST does not restart the line PRBS generator or the error insertion | The interface specification holds both in reset while TX_SRST is set. The line stage only restarts them when they are switched on or the gap changes, and it drops even that restart when it falls in TX_SRST, because no word is sent then. After the release the generator and the group count go on from their state before the reset. This was found by reading the line stage for the M26 miter, and no test covers it yet |
+| The restart of the line PRBS generator at TX_SRST is not checked by a test | The line stage now holds the PRBS generator and the error insertion in their start state while TX_SRST is set, as the interface specification says, so both restart at word 0 of frame 0 after the release. Before, both went on from their state before the reset. `tx_srst_line` checks the error insertion across two soft resets against the model. The generator's restart is not checked, because the transmit scoreboard finds frame 0 of each epoch by its marker, which the generator's output replaces |
 | `.ci/run` misses the aim of half an hour on 8 cores and the two-hour limit on 2 cores | A clean-clone `.ci/run` with an empty HOME, on a quiet 8-core machine before the closing store was added, passed in 2,346 s (39 minutes). With the closing store it ran for 2,419 s on 8 cores (clean clone, empty HOME, with two layouts and a synthesis running beside it) and failed only `mn_rx_counters`, now flagged known. The last clean-clone run, alone on the 8-core machine with `dv/tests/durations.txt` in place, passed in 2,229 s (37 minutes). In it the longest unit tests took the first test slots and waited up to 8 minutes for their testbenches, which are built one at a time beside `tb_top`, so ordering by duration alone does not shorten the run. On 2 cores (`taskset -c 6,7`, clean clone, empty HOME) it ran for 7,091 s (1 hour 58 minutes) and was stopped with 137 of the 171 tests done, while the other 6 cores ran syntheses, layouts and testbench builds at a load average of 20 to 40. By then the top-level testbench had taken 2,069 s to build, the 137 tests 9,122 s of run time, and `make mutants` 4,237 s for its 29 rows (all killed), one row at a time. `make elab` was killed by the kernel for lack of memory in that run, so it is not a valid run of the checks, and its times are upper bounds for a quiet machine. `dv/tests/durations.txt`, which orders the tests longest first and the mutants shortest catching test first, is now written by `make durations` from the test times of a clean-clone run on 8 cores. The largest shares are the 11 mutant rows whose catching tests need the top-level testbench, each of which verilates `tb_top` again, and the top-level tests themselves |
 | The acceptance proofs have not finished, and the acceptance checker is not bound in simulation | `make formal-open` runs the two request stages and the acceptance cycle at 4 lanes, reading package copies written by `dv/formal/small_pkg.py`, in two jobs, `acf_accept` (syndrome queues, room, deferred lanes) and `acf_accept_masks` (flip-map masks). Neither has finished on the shared machine: k-induction of depth 2 with Yices passed its base cases but had not closed after 30 minutes, and PDR had proved two of the five properties of `acf_accept` (`eligible_ok`, `deferred_ok`) when it was stopped. Both jobs are therefore kept out of `make formal` (`dv/formal/open_jobs.txt`). The planted faults F7 and F8 were each caught by a bounded run of depth 4. The checker `acf_accept_chk` holds the same properties as concurrent assertions. Bound in the decoding-core testbench before the closing store was added, it held in `dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and `dec_core_burst_16_adjacent_w2`, and `dec_core_wseq_6-2` ran into the 900 s wall-clock limit of that run on a loaded machine with no assertion reported. The checker now takes the stored flips as not deferred, but it has not been run since, and its cost in simulation is not measured, so it is bound in no testbench of `make test` yet, only in the proof harness. The acceptance is checked against the model in every cycle of the `dec_core_*` tests |
