@@ -46,7 +46,24 @@ module acf_accept_chk
 
   group_in_t group_in;
   group_in_t held_q1;
-  group_in_t held_q2;
+
+  typedef struct packed {
+    logic                       eligible;
+    logic                       backward;
+    logic                       lead;
+    logic [CW_POS_W-1:0]        position;
+    logic [SYN_QUEUE_W-1:0]     syn_queue;
+    logic [SET_BANK_WORD_W-1:0] syn_word;
+    syn_t                       syn_value;
+    logic [FM_ROW_W-1:0]        fm_row;
+    logic [FM_COL_W-1:0]        fm_column;
+    logic [BANK_W-1:0]          fm_bank;
+    logic [FM_ADDR_W-1:0]       fm_address;
+    logic [FM_SEG_BIT_W-1:0]    fm_position;
+  } placed_t;
+
+  placed_t [REQS-1:0] placed_q1;
+  placed_t [REQS-1:0] placed_q2;
 
   logic [REQS-1:0] eligible;
   logic [REQS-1:0] backward;
@@ -69,7 +86,7 @@ module acf_accept_chk
   logic room_ok;
   logic deferred_ok;
 
-  // Hold the group's inputs until its acceptance cycle, two stages later
+  // Hold the group's inputs for the stage ahead of its acceptance cycle
   assign group_in = '{
       result: lane_out_result,
       issue: lane_group_issue,
@@ -80,10 +97,7 @@ module acf_accept_chk
       cross_forward: cross_forward
   };
 
-  always_ff @(posedge clk) begin
-    held_q1 <= group_in;
-    held_q2 <= held_q1;
-  end
+  always_ff @(posedge clk) held_q1 <= group_in;
 
   // Check the decoder results and slots that a group may carry
   always_comb begin
@@ -121,7 +135,7 @@ module acf_accept_chk
     end
   end
 
-  // Place every flip from its position, lane and issue cycle
+  // Place every flip from its position, lane and issue cycle, one stage ahead of its acceptance
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int slot = 0; slot < MAX_FLIPS; slot++) begin
@@ -134,51 +148,69 @@ module acf_accept_chk
         logic [WORD_IDX_W:0] column;
 
         index = lane * MAX_FLIPS + slot;
-        pos = held_q2.result[lane].pos[slot];
-        position[index] = pos;
-        backward[index] = pos < CW_POS_W'(ROW_W);
-        eligible[index] = !held_q2.result[lane].fail && slot < int'(held_q2.result[lane].count)
-            && (!backward[index] || held_q2.kind == FLIP_APPLY || held_q2.kind == FLIP_CLOSE);
+        pos = held_q1.result[lane].pos[slot];
+        placed_q1[index].position = pos;
+        placed_q1[index].backward = pos < CW_POS_W'(ROW_W);
+        placed_q1[index].eligible = !held_q1.result[lane].fail && slot < int'(held_q1.result[lane].count)
+            && (!placed_q1[index].backward || held_q1.kind == FLIP_APPLY || held_q1.kind == FLIP_CLOSE);
 
-        codeword = backward[index] ? CW_IDX_W'(pos) : CW_IDX_W'(pos - CW_POS_W'(ROW_W));
-        syn_queue[index] = SYN_QUEUE_W'(codeword % SET_BANK_COUNT)
-            + (backward[index] ? '0 : SYN_QUEUE_W'(SET_BANKS));
-        syn_word[index] = SET_BANK_WORD_W'(codeword / SET_BANK_COUNT);
+        codeword = placed_q1[index].backward ? CW_IDX_W'(pos) : CW_IDX_W'(pos - CW_POS_W'(ROW_W));
+        placed_q1[index].syn_queue = SYN_QUEUE_W'(codeword % SET_BANK_COUNT)
+            + (placed_q1[index].backward ? '0 : SYN_QUEUE_W'(SET_BANKS));
+        placed_q1[index].syn_word = SET_BANK_WORD_W'(codeword / SET_BANK_COUNT);
 
         // A backward flip lands in its own row pair at the lane's column
-        if (backward[index]) begin
+        if (placed_q1[index].backward) begin
           pair = (WORD_IDX_W + 1)'(pos >> 1);
           bit_in_pair = (pos[0] ? ROW_BITS : '0)
-              + (CW_POS_W + 1)'(held_q2.issue) * (CW_POS_W + 1)'(LANES) + (CW_POS_W + 1)'(lane);
-          block_slot = held_q2.backward;
+              + (CW_POS_W + 1)'(held_q1.issue) * (CW_POS_W + 1)'(LANES) + (CW_POS_W + 1)'(lane);
+          block_slot = held_q1.backward;
         end else begin
-          pair = (WORD_IDX_W + 1)'(held_q2.issue) * (WORD_IDX_W + 1)'(LANE_PAIRS)
+          pair = (WORD_IDX_W + 1)'(held_q1.issue) * (WORD_IDX_W + 1)'(LANE_PAIRS)
               + (WORD_IDX_W + 1)'(lane / 2);
           bit_in_pair = (lane % 2 == 1 ? ROW_BITS : '0) + (CW_POS_W + 1)'(codeword);
-          block_slot = held_q2.decoded;
+          block_slot = held_q1.decoded;
         end
         column = ((WORD_IDX_W + 1)'(bit_in_pair / SEG_BITS) + pair) % COL_COUNT;
-        fm_bank[index] = BANK_W'(pair % ROW_COUNT * COL_COUNT + column);
-        fm_address[index] = FM_ADDR_W'(block_slot) * FM_ADDR_W'(PAIRS_PER_ROW)
+        placed_q1[index].fm_row = FM_ROW_W'(pair % ROW_COUNT);
+        placed_q1[index].fm_column = FM_COL_W'(column);
+        placed_q1[index].fm_bank = BANK_W'(pair % ROW_COUNT * COL_COUNT + column);
+        placed_q1[index].fm_address = FM_ADDR_W'(block_slot) * FM_ADDR_W'(PAIRS_PER_ROW)
             + FM_ADDR_W'(pair / ROW_COUNT);
-        fm_position[index] = FM_SEG_BIT_W'(bit_in_pair % SEG_BITS);
+        placed_q1[index].fm_position = FM_SEG_BIT_W'(bit_in_pair % SEG_BITS);
+      end
+    end
+
+    // Group the eligible flips of one position, the lowest lane leads
+    for (int index = 0; index < REQS; index++) begin
+      placed_q1[index].lead = placed_q1[index].eligible;
+      placed_q1[index].syn_value = '0;
+      for (int other = 0; other < REQS; other++) begin
+        if (placed_q1[other].eligible && placed_q1[other].position == placed_q1[index].position
+            && (other / MAX_FLIPS != index / MAX_FLIPS || other == index)) begin
+          placed_q1[index].syn_value = placed_q1[index].syn_value ^ (placed_q1[index].backward
+              ? held_q1.cross_backward[other/MAX_FLIPS] : held_q1.cross_forward[other/MAX_FLIPS]);
+          if (other / MAX_FLIPS < index / MAX_FLIPS) placed_q1[index].lead = 1'b0;
+        end
       end
     end
   end
 
-  // Group the eligible flips of one position, the lowest lane leads
+  // Carry the placement to the acceptance cycle
+  always_ff @(posedge clk) placed_q2 <= placed_q1;
+
   always_comb begin
     for (int index = 0; index < REQS; index++) begin
-      lead[index] = eligible[index];
-      syn_value[index] = '0;
-      for (int other = 0; other < REQS; other++) begin
-        if (eligible[other] && position[other] == position[index]
-            && (other / MAX_FLIPS != index / MAX_FLIPS || other == index)) begin
-          syn_value[index] = syn_value[index] ^ (backward[index]
-              ? held_q2.cross_backward[other/MAX_FLIPS] : held_q2.cross_forward[other/MAX_FLIPS]);
-          if (other / MAX_FLIPS < index / MAX_FLIPS) lead[index] = 1'b0;
-        end
-      end
+      eligible[index]    = placed_q2[index].eligible;
+      backward[index]    = placed_q2[index].backward;
+      lead[index]        = placed_q2[index].lead;
+      position[index]    = placed_q2[index].position;
+      syn_queue[index]   = placed_q2[index].syn_queue;
+      syn_word[index]    = placed_q2[index].syn_word;
+      syn_value[index]   = placed_q2[index].syn_value;
+      fm_bank[index]     = placed_q2[index].fm_bank;
+      fm_address[index]  = placed_q2[index].fm_address;
+      fm_position[index] = placed_q2[index].fm_position;
     end
   end
 
@@ -319,8 +351,11 @@ module acf_accept_chk
   always_comb if (!past_reset_q) assume (!rst_n);
   always_comb if (lane_group_valid) assume (inputs_ok);
   always_comb assume (states_ok);
-  // Prove the flip-map masks in a job of their own, which keeps each solver run small
-`ifdef ACCEPT_MASKS
+  // Prove the flip-map masks in a job of their own, which keeps each solver run small.
+  // The stage invariants of the harness are proved without the properties.
+`ifdef ACCEPT_STAGE_ONE
+`elsif ACCEPT_STAGE_TWO
+`elsif ACCEPT_MASKS
   always_comb if (rst_n && past_reset_q) assert (fm_once_ok);
   always_comb if (rst_n && past_reset_q) assert (fm_only_ok);
 `else

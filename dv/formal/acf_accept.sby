@@ -1,14 +1,18 @@
-# Unbounded proof by PDR at 4 lanes that every accepted flip has one entry in
-# its syndrome queue and a deferred one none, with the queue room
+# Proof by k-induction at 2 lanes that every accepted flip has one entry in
+# its syndrome queue and a deferred one none, with the queue room. The stage
+# invariants proved by acf_accept_stage_one and acf_accept_stage_two are
+# assumed, and the request stages are cut free under them.
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top acf_accept_formal acf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_accept_word_mask.sv acf_accept_syn_mux.sv acf_accept_fm_mux.sv acf_accept_fm_port.sv acf_accept_group.sv acf_accept_rank.sv acf_accept.sv acf_accept_chk.sv acf_accept_formal.sv
 prep -top acf_accept_formal
+cutpoint w:rank_accept_valid_q2 w:rank_accept_flip_q2 w:rank_accept_syn_q2 w:rank_accept_value_q2 w:rank_accept_fm_q2 w:rank_accept_cs_q2
 async2sync
 
 [files]

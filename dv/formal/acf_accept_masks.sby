@@ -1,14 +1,18 @@
-# Unbounded proof by PDR at 4 lanes that every accepted flip sets one mask bit
-# of its flip-map queue and a deferred one none
+# Proof by k-induction at 2 lanes that every accepted flip sets one mask bit
+# of its flip-map queue and a deferred one none. The stage invariants proved
+# by acf_accept_stage_one and acf_accept_stage_two are assumed, and the request
+# stages are cut free under them.
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D ACCEPT_MASKS --top acf_accept_formal acf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_accept_word_mask.sv acf_accept_syn_mux.sv acf_accept_fm_mux.sv acf_accept_fm_port.sv acf_accept_group.sv acf_accept_rank.sv acf_accept.sv acf_accept_chk.sv acf_accept_formal.sv
 prep -top acf_accept_formal
+cutpoint w:rank_accept_valid_q2 w:rank_accept_flip_q2 w:rank_accept_syn_q2 w:rank_accept_value_q2 w:rank_accept_fm_q2 w:rank_accept_cs_q2
 async2sync
 
 [files]

@@ -8,25 +8,30 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT = ROOT / "dv" / "formal" / "small"
 
-# Four lanes is the least that keeps a lane-pair index of at least one bit
+# Two lanes make the one lane pair that a forward word belongs to, and flip-map
+# queues of two entries are still filled by the two ports of one cycle. The
+# syndrome queues keep their depth of 4, whose room a count of 2 bits would wrap.
 SIZES = {
     "rtl/pkg/acf_pkg.sv": {
-        "LANES": "4",
+        "LANES": "2",
     },
     "rtl/core/acf_core_pkg.sv": {
-        "ISSUE_IDX_W": "8",
+        "ISSUE_IDX_W": "9",
         "SET_BANKS": "2",
         "SET_BANK_IDX_W": "1",
         "SET_BANK_WORD_W": "9",
-        "FM_ROWS": "4",
-        "FM_ROW_W": "2",
-        "FM_BANK_IDX_W": "5",
-        "FM_ADDR_W": "10",
+        "FM_Q_DEPTH": "2",
+        "FM_Q_COUNT_W": "2",
+        "FM_Q_IDX_W": "1",
+        "FM_ROWS": "2",
+        "FM_ROW_W": "1",
+        "FM_BANK_IDX_W": "4",
+        "FM_ADDR_W": "11",
     },
     "rtl/core/acf_upd_path_pkg.sv": {
-        "FLIP_IDX_W": "4",
-        "LANE_IDX_W": "2",
-        "FM_CHUNK_W": "6",
+        "FLIP_IDX_W": "3",
+        "LANE_IDX_W": "1",
+        "FM_CHUNK_W": "7",
     },
 }
 

@@ -16,6 +16,12 @@ fi
 passed=0
 failed=0
 
+# Say so when no proof is open, rather than fail on an empty list
+if [[ "$mode" == prove && "${FORMAL_OPEN:-0}" != 0 ]] && ! grep -q '^[a-z]' dv/formal/open_jobs.txt; then
+  echo "formal: dv/formal/open_jobs.txt lists no open proof"
+  exit 0
+fi
+
 # Prove every job
 prove() {
   local job name log

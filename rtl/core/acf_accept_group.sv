@@ -72,7 +72,8 @@ module acf_accept_group
           bit_in_pair = (pos[0] ? ROW_OFFSET : '0) + CW_POS_W'({lane_group_issue, LANE_IDX_W'(0)});
           block_slot  = slot_backward;
         end else begin
-          pair        = {lane_group_issue, LANE_PAIR_W'(lane / 2)};
+          pair        = WORD_IDX_W'(lane_group_issue) * WORD_IDX_W'(LANE_PAIRS)
+              + WORD_IDX_W'(lane / 2);
           bit_in_pair = ((lane % 2 == 1) ? ROW_OFFSET : '0) + codeword;
           block_slot  = slot_decoded;
         end

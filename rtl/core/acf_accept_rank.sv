@@ -135,7 +135,7 @@ module acf_accept_rank
         hits = '0;
         for (int other = 0; other < REQS; other++) begin
           hits[other] = flip[other].leader && flip[other].backward
-              && flip[other].fm_row == {parity, LANE_PAIR_W'(pair)}
+              && flip[other].fm_row == FM_ROW_W'(parity) * FM_ROW_W'(LANE_PAIRS) + FM_ROW_W'(pair)
               && flip[other].fm_col == FM_COL_W'(col);
         end
         word_rank[pair][col] = rank_count(hits);

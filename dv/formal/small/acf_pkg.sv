@@ -66,7 +66,7 @@ package acf_pkg;
   localparam int unsigned W_MAX = 6;
   localparam int unsigned W_W = 3;
   localparam int unsigned SET_MEMS = W_MAX + 1;
-  localparam int unsigned LANES = 4;
+  localparam int unsigned LANES = 2;
   localparam int unsigned LANE_LAT = 5;
   localparam int unsigned GEN_LAT = 3;
   localparam int unsigned ISSUE_CYCLES = CW_PER_SET / LANES;

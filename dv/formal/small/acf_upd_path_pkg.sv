@@ -11,8 +11,8 @@ package acf_upd_path_pkg;
 
   // Flips, groups and queues
   localparam int unsigned REQS = LANES * MAX_FLIPS;
-  localparam int unsigned FLIP_IDX_W = 4;
-  localparam int unsigned LANE_IDX_W = 2;
+  localparam int unsigned FLIP_IDX_W = 3;
+  localparam int unsigned LANE_IDX_W = 1;
   localparam int unsigned LANE_PAIRS = LANES / 2;
   localparam int unsigned LANE_PAIR_W = LANE_IDX_W - 1;
   localparam int unsigned SYN_QUEUES = 2 * SET_BANKS;
@@ -20,7 +20,7 @@ package acf_upd_path_pkg;
   localparam int unsigned RANK_W = 2;
   localparam logic [RANK_W-1:0] RANK_OVER = 2'd2;
   localparam int unsigned FM_CHUNKS = FM_SEG_W / LANES;
-  localparam int unsigned FM_CHUNK_W = 6;
+  localparam int unsigned FM_CHUNK_W = 7;
   localparam int unsigned FM_Q_SEL_W = FM_BANK_IDX_W;
   localparam int unsigned WINDOW_POS = 2 * CW_PER_SET;
   localparam int unsigned GEN_COUNT_W = 2;

@@ -23,5 +23,7 @@ dv/checkers/acf_dec_core_cov.sv
 dv/tb/dec_core/acf_dec_core_cov_bind.sv
 dv/checkers/acf_syn_queue_chk.sv
 dv/tb/dec_core/acf_syn_queue_bind.sv
+dv/checkers/acf_accept_chk.sv
+dv/tb/dec_core/acf_accept_bind.sv
 +incdir+dv/tb/dec_core
 dv/tb/dec_core/tb_dec_core.sv

@@ -50,8 +50,8 @@ and the Python packages and runs everything that CI runs.
 | `make test` | Builds every testbench with line, branch and covergroup coverage and runs the test list `dv/tests/tests.txt` with fixed seeds, assertions on and random initial state |
 | `make coverage` | Merges the coverage of the last `make test` and checks 90% of the RTL's lines and branches, with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`). It also reports every cover property and covergroup bin with the tests that hit it |
 | `make cover-points` | The same as `make coverage`, and fails on a cover property or bin that no test hit and no exclusion names. Outside CI for now |
-| `make formal` | Proves with SymbiYosys that the syndrome queue, the client channel FIFO and the receive and transmit GCC buffers pass every entry once, in order, and within their depth, that a syndrome queue fed only in phases 8 to 47 of each slot is empty in phase 52 (unbounded), and that a flip-map bank applies every accepted and merged mask to its word exactly once, keeps its entries in order and within its depth, and gives its RAM port to the output read, the in-flight write and the head read in that order (k-induction of depth 2). Each property is also a concurrent assertion in simulation. The proofs listed in `dv/formal/open_jobs.txt` have not closed yet and are left out |
-| `make formal-open` | Runs only the proofs of `dv/formal/open_jobs.txt`, which have not closed yet: the acceptance at 4 lanes, with copies of the packages written by `dv/formal/small_pkg.py` (every accepted flip has exactly one entry in its syndrome queue and sets exactly one mask bit in its flip-map queue, a deferred flip reaches neither, nothing else is offered and no queue is offered more than its room). Outside CI, and it fails until they close |
+| `make formal` | Proves with SymbiYosys that the syndrome queue, the client channel FIFO and the receive and transmit GCC buffers pass every entry once, in order, and within their depth, that a syndrome queue fed only in phases 8 to 47 of each slot is empty in phase 52 (unbounded), and that a flip-map bank applies every accepted and merged mask to its word exactly once, keeps its entries in order and within its depth, and gives its RAM port to the output read, the in-flight write and the head read in that order (k-induction of depth 2). It also proves the two request stages and the acceptance cycle at 2 lanes, with copies of the packages written by `dv/formal/small_pkg.py`: a flip is accepted only if it is eligible, every accepted flip has exactly one entry in its syndrome queue and a deferred flip none, no other entry is offered and no queue is offered more than its room (k-induction of depth 1 with Bitwuzla, split at the two stage registers by invariants that are proved in jobs of their own, see `dv/formal/README.md`). Each property is also a concurrent assertion in simulation. The proofs listed in `dv/formal/open_jobs.txt` have not closed yet and are left out |
+| `make formal-open` | Runs only the proofs of `dv/formal/open_jobs.txt`, which have not closed yet: the flip-map masks of the acceptance at 2 lanes (`acf_accept_masks`, every accepted flip sets exactly one mask bit in its flip-map queue, a deferred flip none, and no other bit is offered). Outside CI, and it fails until the proof closes |
 | `make formal-faults` | Plants the faults of `dv/formal/faults.tsv` (deliberate test bugs, each in a scratch copy) and checks that each proof fails on its fault. Outside CI |
 | `make durations` | Writes the test times of the last `make test` to `dv/tests/durations.txt`, by which `make test` runs the longest tests first and the mutants the shortest catching test first |
 | `make regress` | Runs the long tests of `dv/tests/regress.txt`, outside CI: lock from all 1,280 offsets at the top level and lock held at 1e-2 for 210 frames |
@@ -384,4 +384,4 @@ acf_gcc_rx_fifo did not finish in the time available.
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
 | TX_SRST does not restart the line PRBS generator or the error insertion | The interface specification holds both in reset while TX_SRST is set. The line stage only restarts them when they are switched on or the gap changes, and it drops even that restart when it falls in TX_SRST, because no word is sent then. After the release the generator and the group count go on from their state before the reset. This was found by reading the line stage for the M26 miter, and no test covers it yet |
 | `.ci/run` misses the aim of half an hour on 8 cores and the two-hour limit on 2 cores | A clean-clone `.ci/run` with an empty HOME, on a quiet 8-core machine before the closing store was added, passed in 2,346 s (39 minutes). With the closing store it ran for 2,419 s on 8 cores (clean clone, empty HOME, with two layouts and a synthesis running beside it) and failed only `mn_rx_counters`, now flagged known. The last clean-clone run, alone on the 8-core machine with `dv/tests/durations.txt` in place, passed in 2,229 s (37 minutes). In it the longest unit tests took the first test slots and waited up to 8 minutes for their testbenches, which are built one at a time beside `tb_top`, so ordering by duration alone does not shorten the run. On 2 cores (`taskset -c 6,7`, clean clone, empty HOME) it ran for 7,091 s (1 hour 58 minutes) and was stopped with 137 of the 171 tests done, while the other 6 cores ran syntheses, layouts and testbench builds at a load average of 20 to 40. By then the top-level testbench had taken 2,069 s to build, the 137 tests 9,122 s of run time, and `make mutants` 4,237 s for its 29 rows (all killed), one row at a time. `make elab` was killed by the kernel for lack of memory in that run, so it is not a valid run of the checks, and its times are upper bounds for a quiet machine. `dv/tests/durations.txt`, which orders the tests longest first and the mutants shortest catching test first, is now written by `make durations` from the test times of a clean-clone run on 8 cores. The largest shares are the 11 mutant rows whose catching tests need the top-level testbench, each of which verilates `tb_top` again, and the top-level tests themselves |
-| The acceptance proofs have not finished, and the acceptance checker is not bound in simulation | `make formal-open` runs the two request stages and the acceptance cycle at 4 lanes, reading package copies written by `dv/formal/small_pkg.py`, in two jobs, `acf_accept` (syndrome queues, room, deferred lanes) and `acf_accept_masks` (flip-map masks). Neither has finished on the shared machine: k-induction of depth 2 with Yices passed its base cases but had not closed after 30 minutes, and PDR had proved two of the five properties of `acf_accept` (`eligible_ok`, `deferred_ok`) when it was stopped. Both jobs are therefore kept out of `make formal` (`dv/formal/open_jobs.txt`). The planted faults F7 and F8 were each caught by a bounded run of depth 4. The checker `acf_accept_chk` holds the same properties as concurrent assertions. Bound in the decoding-core testbench before the closing store was added, it held in `dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and `dec_core_burst_16_adjacent_w2`, and `dec_core_wseq_6-2` ran into the 900 s wall-clock limit of that run on a loaded machine with no assertion reported. The checker now takes the stored flips as not deferred, but it has not been run since, and its cost in simulation is not measured, so it is bound in no testbench of `make test` yet, only in the proof harness. The acceptance is checked against the model in every cycle of the `dec_core_*` tests |
+| The flip-map mask proof of the acceptance has not closed | `make formal` proves the two request stages and the syndrome side of the acceptance at 2 lanes (`acf_accept_stage_one`, `acf_accept_stage_two` and `acf_accept`, see `dv/formal/README.md`). The mask job `acf_accept_masks`, k-induction of depth 1 with Bitwuzla, had not closed after 1350 s on the shared machine (955 s of process time) and is kept in `dv/formal/open_jobs.txt`, so `make formal-open` fails on it. Its planted fault F7 is caught by a bounded run of depth 5. The checker `acf_accept_chk` holds the same properties as concurrent assertions and is bound in every `dec_core_*` test, where they held in all 21 tests |

@@ -17,7 +17,9 @@ its full size.
 | `acf_chan_fifo` | client channel FIFO, 8-bit words | words leave in order, once each, never beyond two |
 | `acf_gcc_rx_fifo` | receive GCC FIFO, depth 4 | every byte written leaves once and in order, or is dropped because it found the FIFO full, and only then. The level counts the offered byte and never exceeds the depth. An offered byte stays valid with the same data until taken, also through RX_SRST, and no new byte is offered during RX_SRST. A held byte is offered in the next cycle |
 | `acf_gcc_tx_buffer` | transmit GCC buffer, 4 bytes a frame | every byte accepted goes into the next frame once, at its place in order, and the frame's count is the number accepted. Bytes beyond the count are zero. `s_gcc_tready` is high exactly when the buffer has room, outside TX_SRST and from the cycle after it |
-| `acf_accept` | both request stages and the acceptance cycle, 4 lanes of 3 flips, 4 syndrome queues and 20 flip-map banks of depth 4 with 2 ports each | a flip is accepted only if it is eligible. Every accepted flip has exactly one entry in its syndrome queue, with the word of its codeword and the sum of its group's crossing terms, and a deferred flip has none. Every entry offered belongs to an accepted group, no queue is offered more entries than it has room for once its head has left, and a lane is flagged deferred exactly when one of its flips is |
+| `acf_accept_stage_one` | first request stage, 2 lanes of 3 flips | the first stage holds the checker's placement of its group (`stage_one_ok`, see below) |
+| `acf_accept_stage_two` | second request stage, 2 lanes of 3 flips, 4 syndrome queues and 10 flip-map banks with 2 ports each | the second stage holds the ranks and port groups that follow from the checker's placement (`stage_two_ok`, `stage_two_syn_ok`, `stage_two_fm_ok`) |
+| `acf_accept` | acceptance cycle, 2 lanes of 3 flips, 4 syndrome queues of depth 4 and 10 flip-map banks of depth 2, with 2 ports each | a flip is accepted only if it is eligible. Every accepted flip has exactly one entry in its syndrome queue, with the word of its codeword and the sum of its group's crossing terms, and a deferred flip has none. Every entry offered belongs to an accepted group, no queue is offered more entries than it has room for once its head has left, and a lane is flagged deferred exactly when one of its flips is |
 | `acf_accept_masks` | as `acf_accept` | every accepted flip sets exactly one mask bit, at its own position, in one port of its flip-map bank at the address of its block, and a deferred flip sets none. Every mask bit offered belongs to an accepted flip |
 
 The GCC proofs follow one byte that the solver chooses freely (the
@@ -29,51 +31,96 @@ checkers follow a pseudo-random choice of bytes, one at a time.
 
 The acceptance takes its sizes from the packages, so its jobs read copies of
 them from `small/` in place of the product's. `small_pkg.py` writes the copies
-with 4 lanes, 2 set-memory banks and 4 flip-map rows, and with the index
-widths that follow from them, and copies every other line unchanged. Four
-lanes is the least count that keeps a lane-pair index, because a forward word
-belongs to a lane pair. `make formal` fails when a copy differs from what the
-script writes, so run the script after every change of the three packages.
+with 2 lanes, 2 set-memory banks, 2 flip-map rows and flip-map queues of
+depth 2, and with the index widths that follow from them, and copies every
+other line unchanged. Two lanes make the one lane pair that a forward word
+belongs to, and a flip-map queue of depth 2 is still filled by the two ports
+of one cycle, so groups still collide in their queues. The syndrome queues
+keep their depth of 4. At depth 2 their 2-bit room count wraps in the planted
+fault F8, which then only rejects groups and is no longer caught. Three lanes
+are not possible, because the lanes of the design come in pairs. `make formal`
+fails when a copy differs from what the script writes, so run the script
+after every change of the three packages.
 
-Both acceptance jobs use one harness and one checker. `acf_accept_masks`
-defines `ACCEPT_MASKS` to take the mask properties, which keeps each solver
-run smaller. The harness chains `acf_accept_group`, `acf_accept_rank` and
-`acf_accept` and drives the lane results, the slot, the crossing terms and
-the queue states freely. `acf_accept_chk` places every flip again from its
-position, lane and issue cycle, without the design's classification, and
-compares the ports with that. Its assumptions are asserted in simulation:
-positions within a lane are distinct and below 1,280, the issue cycle and
-the block slots are in range, the backward block differs from the decoded
-one where backward flips apply, and the queue levels do not exceed the depth.
+The four acceptance jobs use one harness and one checker. The harness chains
+`acf_accept_group`, `acf_accept_rank` and `acf_accept` and drives the lane
+results, the slot, the crossing terms and the queue states freely.
+`acf_accept_chk` places every flip again from its position, lane and issue
+cycle, without the design's classification, one cycle ahead of its
+acceptance, and carries the placement to the acceptance cycle in its own
+register. It compares the ports with that placement. Its assumptions are
+asserted in simulation: positions within a lane are distinct and below
+1,280, the issue cycle and the block slots are in range, the backward block
+differs from the decoded one where backward flips apply, and the queue
+levels do not exceed the depth.
 
-Both jobs run `abc pdr`, so a proof that finishes is unbounded. Every
-register of the three stages is loaded from the inputs of the cycle before,
-so the state two cycles after any state depends on those two cycles' inputs
-alone, and the properties need no invariant of the design's state. The own
-write-backs are not compared, because their syndrome terms come from the
-same tables as the design's.
+The proof is split at the two stage registers, because one solver run over
+all three stages did not finish. The harness states two stage invariants
+against the checker's placement of the group that a stage holds:
 
-Neither job has finished yet. With Yices, k-induction of depth 2 passed its
-base case but had not closed its step after 30 minutes for either job on the
-shared machine, where each solver got about a tenth of a core. PDR proved two
-of the five properties of `acf_accept` (`eligible_ok` and `deferred_ok`) in
-about 5 minutes of its own time and was still working on the other three
-when this was written, and `acf_accept_masks` had not left its model
-preparation. Both jobs are therefore listed in `open_jobs.txt`, and
-`make formal-open` fails on them until they finish within its limit of 900 s. Both planted faults were caught by bounded runs of depth 4
-with Yices, in the first acceptance cycle after reset: F7 on `fm_once_ok`
-and `fm_only_ok`, F8 on `room_ok`. `make formal-faults` itself has not been
-run with them.
+| Invariant | Holds when | Relation |
+|---|---|---|
+| `stage_one_ok` | the first stage is valid | every flip's eligibility and leadership, and for an eligible flip its direction, lead, syndrome queue, word and group sum, flip-map row, column, address and bit, are those of the placement. The position order of every lane and the slot's parity and closing kind match too, and the placement keeps the input facts (positions below 1,280 and distinct within a lane, no forward address equal to a backward one) |
+| `stage_two_ok`, `stage_two_syn_ok`, `stage_two_fm_ok` | the second stage is valid | every eligible flip carries the lead, queues and ranks that follow from counting the groups ahead of its lead in the placement. Every port of a syndrome or flip-map queue holds exactly the group or forward word of that rank, with its lead, word, sum, address, row and lanes, and only a forward word of a closing slot keeps room |
 
-The checker can be bound to `acf_upd_path` at its full size of 16 lanes
-with `dv/tb/dec_core/acf_accept_bind.sv`. Bound in the decoding-core
-testbench before the closing store was added, its assertions held in
-`dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and
-`dec_core_burst_16_adjacent_w2`, and `dec_core_wseq_6-2` ran into the 900 s
-wall-clock limit of that run on a loaded machine, with no assertion reported.
-The checker now counts a stored closing flip as not deferred, but it has not
-run since and its cost in simulation is not measured, so no testbench of
-`make test` binds it yet.
+`acf_accept_stage_one` proves `stage_one_ok` and `acf_accept_stage_two`
+proves the second-stage invariants, assuming `stage_one_ok` with the first
+stage's registers cut free (the yosys `cutpoint` command). `acf_accept` and
+`acf_accept_masks` assume the second-stage invariants, cut both request
+stages free in the same way and prove the acceptance properties.
+`acf_accept_masks` defines `ACCEPT_MASKS` to take the mask properties, which
+keeps each solver run smaller. A cut stage can take any value that its
+invariant allows, so a property proved with the cut also holds for the
+design, once the invariant itself is proved. All four jobs run k-induction of
+depth 1 with Bitwuzla, which is unbounded. The own write-backs are not compared,
+because their syndrome terms come from the same tables as the design's.
+
+The four jobs were run side by side with `sby` on the shared 8-core machine,
+at a load average of 20 to 35, and each job's own process time is given
+beside its clock time. `acf_accept_masks` has not closed. It was stopped
+after the time below, so it is listed in `open_jobs.txt` and runs in
+`make formal-open`, which fails on it until it closes within its limit of
+900 s. The two mask properties were also tried in a job each, and neither
+had closed after 13 minutes of clock time and 9 minutes of solver time.
+
+| Job | Result | Clock time | Process time |
+|---|---|---|---|
+| `acf_accept_stage_one` | proved | 60 s | 17 s |
+| `acf_accept_stage_two` | proved | 121 s | 53 s |
+| `acf_accept` | proved | 73 s | 24 s |
+| `acf_accept_masks` | not closed, stopped | 1350 s | 955 s |
+
+In `make formal`, which runs one job at a time, `acf_accept_stage_one`,
+`acf_accept_stage_two` and `acf_accept` took 30 s, 88 s and 39 s of clock
+time. With Yices the second stage, `acf_accept` and `acf_accept_masks` had not
+closed after 20 minutes each, and only `acf_accept_stage_one` closed (183 s,
+38 s of process time), so the jobs run Bitwuzla. Without the split, one job
+over all three stages at 2 lanes did not close either. Its k-induction of
+depth 3 with Yices ran for 15 minutes, and PDR proved three of the five
+properties of `acf_accept` before it was stopped after 30 minutes. The
+planted faults F7 to F10 were each caught by a bounded run of depth 5 of
+their job, in the fault runs of `make formal-faults` on a copy of the tree
+whose `faults.tsv` held only these four rows.
+
+The checker is bound to `acf_upd_path` at its full size of 16 lanes with
+`dv/tb/dec_core/acf_accept_bind.sv`, in every `dec_core_*` test of
+`make test`, and all 21 of them passed with it. Its cost was measured on three
+tests, with the testbench built once without the bind and once with it. The table gives the CPU time that Verilator reports at the end of each
+test, because the shared machine ran at a load average of 30 to 70 and the
+wall time of one test changed by half between runs. Each test ran in
+`make test` with both builds. Each ran once more from the binary without the
+checker while `make test` ran it with the checker, and `dec_core_accept_w2`
+also ran from both binaries side by side.
+
+| Test | CPU time without the checker | CPU time with the checker |
+|---|---|---|
+| `dec_core_ratio_2e-3_w4` | 12.9 s, 11.3 s | 12.6 s |
+| `dec_core_wseq_6-2` | 22.0 s, 20.5 s | 22.2 s |
+| `dec_core_accept_w2` | 23.7 s, 24.1 s | 24.7 s, 25.2 s |
+
+The checker adds about 5% (at most 11% against the faster run without it).
+Run at the same time from their binaries, `dec_core_accept_w2` took 300 s of
+wall time without the checker and 314 s with it.
 
 ## Planted faults
 
@@ -96,11 +143,13 @@ planted fault.
 | F6 | `acf_gcc_tx_buffer` | the first byte beyond the count is copied into the frame | zero |
 | F7 | `acf_accept_masks` | a deferred backward group still reaches its flip-map queue | fm_once_ok, fm_only_ok |
 | F8 | `acf_accept` | the syndrome room is counted one entry too large | room_ok |
+| F9 | `acf_accept_stage_one` | a flip that is not eligible joins the group at its position | stage_one_ok |
+| F10 | `acf_accept_stage_two` | the syndrome rank counts the groups behind as well | stage_two_ok |
 
 F1 and F4 were also applied to scratch copies in a short Verilator run with
 random traffic at the full sizes of 512 and 256 bytes, where the bound
 checkers failed on `a_drop` and `a_order`. That run is not part of
 `make formal`.
 
-`make formal` took 106 s with the four proofs and the six planted faults on
-the shared 8-core machine, each GCC proof about 10 s.
+`make formal` took 204 s with its nine proofs on the shared 8-core machine at
+a load average of about 20.
