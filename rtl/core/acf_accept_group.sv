@@ -72,10 +72,9 @@ module acf_accept_group
           bit_in_pair = (pos[0] ? ROW_OFFSET : '0) + CW_POS_W'({lane_group_issue, LANE_IDX_W'(0)});
           block_slot  = slot_backward;
         end else begin
-          pair        = WORD_IDX_W'(lane_group_issue) * WORD_IDX_W'(LANE_PAIRS)
-              + WORD_IDX_W'(lane / 2);
+          pair = WORD_IDX_W'(lane_group_issue) * WORD_IDX_W'(LANE_PAIRS) + WORD_IDX_W'(lane / 2);
           bit_in_pair = ((lane % 2 == 1) ? ROW_OFFSET : '0) + codeword;
-          block_slot  = slot_decoded;
+          block_slot = slot_decoded;
         end
         flip_class[index].fm_row  = pair[FM_ROW_W-1:0];
         flip_class[index].fm_col  = fm_col(bit_in_pair[CW_POS_W-1:FM_SEG_BIT_W], PAIR_COL[pair]);
