@@ -246,3 +246,42 @@ is recorded and left as specified.
      - Ambiguity
      - The closing rank is by ascending lane. The window memory checker holds a reference copy of the store and asserts its free count and the bits of every read.
      - ``dec_core_*`` tests with the window memory checker bound
+
+Reading of the interface specification
+======================================
+
+The interface specification was read as a verifier would read it to write a
+testbench, and its gaps were filled from the architecture document, the model
+and the tests. Four behaviours found in that reading disagreed with the
+specification. The cases marked IR are these, each with the directed test
+that was written from the specification before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - IR-1
+     - A PRE_FEC run opened and closed on the deframer's frame start, two cycles after the window outputs row pair 0, while the corrected counts arrive at the window output. A run counted row pair 2 of its first frame through row pair 1 of the frame after its last. Five flips in row pairs 0 and 1 of a run's first frame and three in those of the next frame gave PRE_FEC 3 instead of 5.
+     - Wrong counter value
+     - The corrected counts are delayed by the two deframer stages before they are summed, so a run opens and closes on row pair 0.
+     - ``rx_bound_pre_fec``
+   * - IR-2
+     - A new RX_CFG.FEC_BYPASS applied to the output from the frame after its boundary, but MODE_MISMATCH and its interrupt compared the received flag of the boundary frame with the new value already, one frame early.
+     - Wrong status and interrupt
+     - The deframer compares the flag in the frame-start cycle, before the receive shadows load, against the value the output merge took for that frame. The model had the same fault and was fixed with it.
+     - ``rx_bound_bypass``, ``rx_bound_shadow``
+   * - IR-3
+     - The testbench predictor loaded the receive shadows in the cycle row pair 0 leaves the decoder, two cycles before the cycle the specification now names. No test wrote a shadowed register in those two cycles.
+     - Model fault
+     - The predictor loads the receive shadows two cycles after row pair 0 leaves the window.
+     - ``rx_bound_shadow`` writes RX_CFG.FEC_BYPASS and LINE_CFG.PRBS_CHK_EN from four cycles before to two cycles after the boundary
+   * - IR-4
+     - The specification holds the line PRBS generator and the error insertion in reset while TX_SRST is set, but the line stage kept both running across it, so after the release the errors fell at other bits than from a restart.
+     - Wrong line stimulus
+     - Both are held in their start state while TX_SRST is set.
+     - ``tx_srst_line`` for the error insertion. The PRBS restart is not checked, because the transmit scoreboard finds frame 0 by its marker, which the generator's output replaces
