@@ -26,7 +26,7 @@ overall parity bit.
 | Transmit path | Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model |
 | Receive front end | Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level |
 | Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (`dec_core_shrink_fail_6-2`, `dec_core_catchup_6-4`, `dec_core_accept_w2`, `dec_core_store_full_w2`, `dec_core_burst_16_adjacent_w2`, `dec_core_miscorrect_w2`). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that `m_client_tvalid` is high in exactly the cycles of the slot map |
-| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (`cn_marker_1279`, `cn_marker_errors`) |
+| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (`cn_marker_1279`, `cn_marker_errors`). Writes of the receive shadow registers around the frame boundary, the frames a PRE_FEC run counts and the frame from which a new FEC_BYPASS applies to the output and to MODE_MISMATCH are checked frame by frame (`rx_bound_*`) |
 | Line side and resets | PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (`ln_err_*`, `ln_prbs_burst`), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (`gl_*`). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset, and the error insertion restarting at each TX_SRST (`ln_*_srst`, `ln_rst_n*`, `rs_*`, `tx_srst_line`) |
 | Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (`mn_*`). Both testbenches take the register offsets and fields from `sw/acf_regs.h`, and every top-level test compares the header with the registers first |
 
