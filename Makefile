@@ -42,6 +42,10 @@ SYN_ILM_UNITS ?= acf_flip_map
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
+# Verible layout of the RTL, which make lint checks and make format applies
+VERIBLE_FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4 \
+  --port_declarations_alignment=align
+
 # Units that make pnr takes through the OpenROAD flow, smallest first, then
 # submodules of the units over 40,000 cells
 PNR_DIR := $(BUILD_DIR)/pnr
@@ -77,7 +81,7 @@ endif
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report clean
+.PHONY: all lint format test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report clean
 
 all: lint elab test
 
@@ -87,19 +91,24 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_LIST)
 	@echo "lint: slang on $(TOP)"
 	slang --top $(TOP) -f $(RTL_LIST) -Wextra --error-limit=0 -Werror
+	@echo "lint: verible-verilog-format on every file of rtl/"
+	dv/scripts/format_rtl.py check $(VERIBLE_FORMAT_FLAGS)
+
+# Format the RTL and move the mutant, fault and exclusion lines with it
+format:
+	dv/scripts/format_rtl.py write $(VERIBLE_FORMAT_FLAGS)
 
 # Run the self-checking tests from the test list
 test:
 	BUILD_DIR=$(BUILD_DIR)/test JOBS=$(JOBS) dv/scripts/run_tests.sh
 
-# Merge the coverage that make test collected and check it against the limit
+# Merge the coverage that make test collected, check it against the limit and
+# fail on a cover point or bin that no test hit
 coverage:
 	TEST_BUILD_DIR=$(BUILD_DIR)/test BUILD_DIR=$(BUILD_DIR)/coverage dv/scripts/run_coverage.sh
 
-# The same, and also fail on a cover point or bin that no test hit
-cover-points:
-	COVER_POINTS_REQUIRED=1 TEST_BUILD_DIR=$(BUILD_DIR)/test BUILD_DIR=$(BUILD_DIR)/coverage \
-	  dv/scripts/run_coverage.sh
+# Former name of make coverage
+cover-points: coverage
 
 # Keep the test times of the last make test, by which run_tests.sh orders the list
 durations:
@@ -108,7 +117,8 @@ durations:
 
 # Run the long tests that stay outside CI
 regress:
-	BUILD_DIR=$(BUILD_DIR)/regress JOBS=$(JOBS) TEST_LIST=dv/tests/regress.txt dv/scripts/run_tests.sh
+	BUILD_DIR=$(BUILD_DIR)/regress JOBS=$(JOBS) TEST_LIST=dv/tests/regress.txt TEST_TIME_LIMIT=7200 \
+	  dv/scripts/run_tests.sh
 
 # Read the whole design into Yosys and check its structure
 elab:

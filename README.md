@@ -26,8 +26,8 @@ overall parity bit.
 | Transmit path | Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model |
 | Receive front end | Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level |
 | Decoding core | Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In `acf_top`. The core with the syndrome generator matches the reference model in every cycle on every output in the `dec_core_*` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (`dec_core_shrink_fail_6-2`, `dec_core_catchup_6-4`, `dec_core_accept_w2`, `dec_core_store_full_w2`, `dec_core_burst_16_adjacent_w2`, `dec_core_miscorrect_w2`). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that `m_client_tvalid` is high in exactly the cycles of the slot map |
-| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (`cn_marker_1279`, `cn_marker_errors`) |
-| Line side and resets | PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (`ln_err_*`, `ln_prbs_burst`), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (`gl_*`). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset (`ln_*_srst`, `ln_rst_n*`, `rs_*`) |
+| Receive output | Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (`rx_clean_*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`, `rx_relock_*`, `rx_gcc_e2e`, `rx_first_frame`). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (`cn_marker_1279`, `cn_marker_errors`). Writes of the receive shadow registers around the frame boundary, the frames a PRE_FEC run counts and the frame from which a new FEC_BYPASS applies to the output and to MODE_MISMATCH are checked frame by frame (`rx_bound_*`) |
+| Line side and resets | PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (`ln_err_*`, `ln_prbs_burst`), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (`gl_*`). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset, and the error insertion restarting at each TX_SRST (`ln_*_srst`, `ln_rst_n*`, `rs_*`, `tx_srst_line`) |
 | Monitor and control | APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (`mn_*`). Both testbenches take the register offsets and fields from `sw/acf_regs.h`, and every top-level test compares the header with the registers first |
 
 ## Documents
@@ -41,21 +41,25 @@ overall parity bit.
 
 ## Running the checks
 
-You need Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys, GNU
-make, ccache and Python 3 with galois and NumPy. `.ci/run` installs ccache
-and the Python packages and runs everything that CI runs.
+You need Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys,
+`verible-verilog-format`, GNU make, ccache and Python 3 with galois and NumPy.
+`.ci/run` installs ccache and the Python packages and runs everything that CI
+runs. The layout of `rtl/` is checked against the Verible build of June 2026
+(commit timestamp 2026-06-09). Other Verible releases can wrap some lines
+differently, so you must use that build for `make format` and `make lint`.
 
 | Command | What it does |
 |---|---|
 | `make test` | Builds every testbench with line, branch and covergroup coverage and runs the test list `dv/tests/tests.txt` with fixed seeds, assertions on and random initial state |
-| `make coverage` | Merges the coverage of the last `make test` and checks 90% of the RTL's lines and branches, with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`). It also reports every cover property and covergroup bin with the tests that hit it |
-| `make cover-points` | The same as `make coverage`, and fails on a cover property or bin that no test hit and no exclusion names. Outside CI for now |
-| `make formal` | Proves with SymbiYosys that the syndrome queue, the client channel FIFO and the receive and transmit GCC buffers pass every entry once, in order, and within their depth, that a syndrome queue fed only in phases 8 to 47 of each slot is empty in phase 52 (unbounded), and that a flip-map bank applies every accepted and merged mask to its word exactly once, keeps its entries in order and within its depth, and gives its RAM port to the output read, the in-flight write and the head read in that order (k-induction of depth 2). Each property is also a concurrent assertion in simulation. The proofs listed in `dv/formal/open_jobs.txt` have not closed yet and are left out |
-| `make formal-open` | Runs only the proofs of `dv/formal/open_jobs.txt`, which have not closed yet: the acceptance at 4 lanes, with copies of the packages written by `dv/formal/small_pkg.py` (every accepted flip has exactly one entry in its syndrome queue and sets exactly one mask bit in its flip-map queue, a deferred flip reaches neither, nothing else is offered and no queue is offered more than its room). Outside CI, and it fails until they close |
+| `make coverage` | Merges the coverage of the last `make test`, checks 90% of the RTL's lines and branches with the exclusions of `dv/coverage/exclusions.txt` (see `dv/coverage/README.md`), and fails on a cover property or covergroup bin that no test hit and no exclusion names. It reports every cover property and bin with the tests that hit it. Because the points are judged over the whole list, a run of part of the list fails on the points of the other tests |
+| `make cover-points` | Another name for `make coverage` |
+| `make formal` | Proves with SymbiYosys that the syndrome queue, the client channel FIFO and the receive and transmit GCC buffers pass every entry once, in order, and within their depth, that a syndrome queue fed only in phases 8 to 47 of each slot is empty in phase 52 (unbounded), and that a flip-map bank applies every accepted and merged mask to its word exactly once, keeps its entries in order and within its depth, and gives its RAM port to the output read, the in-flight write and the head read in that order (k-induction of depth 2). It also proves the two request stages and the acceptance cycle at 2 lanes, with copies of the packages written by `dv/formal/small_pkg.py`: a flip is accepted only if it is eligible, every accepted flip has exactly one entry in its syndrome queue and a deferred flip none, no other entry is offered and no queue is offered more than its room (k-induction of depth 1 with Bitwuzla, split at the two stage registers by invariants that are proved in jobs of their own, see `dv/formal/README.md`). Each property is also a concurrent assertion in simulation. The proofs listed in `dv/formal/open_jobs.txt` have not closed yet and are left out |
+| `make formal-open` | Runs only the proofs of `dv/formal/open_jobs.txt`, which have not closed yet: the flip-map masks of the acceptance at 2 lanes (`acf_accept_masks`, every accepted flip sets exactly one mask bit in its flip-map queue, a deferred flip none, and no other bit is offered). Outside CI, and it fails until the proof closes |
 | `make formal-faults` | Plants the faults of `dv/formal/faults.tsv` (deliberate test bugs, each in a scratch copy) and checks that each proof fails on its fault. Outside CI |
-| `make durations` | Writes the test times of the last `make test` to `dv/tests/durations.txt`, by which `make test` runs the longest tests first and the mutants the shortest catching test first |
+| `make durations` | Writes the CPU seconds of each test of the last `make test` to `dv/tests/durations.txt`. By these figures `make test` builds the unit testbenches whose tests take longest first and runs the longest tests first, and a mutant runs its unit tests before its top-level tests, the shortest first |
 | `make regress` | Runs the long tests of `dv/tests/regress.txt`, outside CI: lock from all 1,280 offsets at the top level and lock held at 1e-2 for 210 frames |
-| `make lint` | Verilator `-Wall` and slang on the whole design |
+| `make lint` | Verilator `-Wall` and slang on the whole design, then checks that every file of `rtl/` is laid out as `verible-verilog-format` lays it out with the options of `VERIBLE_FORMAT_FLAGS` in the Makefile. A file that does not parse, or a missing formatter, fails the check |
+| `make format` | Formats every file of `rtl/` with those options and moves the lines of `dv/mutants/table.tsv`, `dv/formal/faults.tsv` and `dv/coverage/exclusions.txt` with the code. It writes nothing if a row cannot follow, for example a mutated line that the formatter splits, and names the row. `dv/` is not formatted, because the formatter takes the test files included into a class for files of their own |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` of the units in `dv/mutants/active_units.txt` to copies and runs each against its test |
 | `make mutant-equiv` | Proves each mutant of `dv/mutants/waived.tsv` equivalent to the original RTL with a SymbiYosys miter. Outside CI, and it fails for M26 so far |
@@ -137,8 +141,10 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | acf_top over the unit models | `make synth` | 1 | not timed in this run | | | |
 | Every instance of the units above except the closing store | `make synth` | 1 | 4,913,711 | 518,880 | 120 | 402, the units on their own |
 
-Every row is from one run of `make synth` on the present RTL, with the
-closing store. That run asked ABC to buffer the fanout of the unit inputs and
+Every row is from one run of `make synth` on the RTL with the closing store,
+before the latest changes to the line stage, the PRE_FEC counter, the
+deframer and the lane-count casts and layout of the decoding core, so the rows
+of those units can differ slightly from the present RTL. That run asked ABC to buffer the fanout of the unit inputs and
 flop outputs as well (`buffer -p`), which gives the same netlists as the
 standard script (the control unit, the flip map and its bank are the same byte
 for byte), so the unit mapping is back to the standard script. The cells of the ranking stage, the acceptance cycle and the
@@ -382,19 +388,18 @@ acf_gcc_rx_fifo did not finish in the time available.
 
 | Issue | Reason |
 |---|---|
-| `mn_rx_counters` fails and is flagged known | In the clean-clone `.ci/run` after the closing store was added, 167 of the 168 tests that are not flagged known passed, and `mn_rx_counters` (seed 103) failed one check, "DEFERRED never reached saturation". The test deposits the deferred-lane counter one below its limit and relies on a deferred lane in the following frames at 1.2e-2 and 4e-3. With the closing store, closing flips that the queues refuse are stored instead of deferred, and no lane was deferred in that window. The counter and the model agreed in every read, so the stimulus, not the counter, falls short. The test needs a window that defers a lane whatever the store takes |
 | `make gls` runs its top-level test with eight of the unit netlists | `rx_clean_w2` passed with the eight netlists of `GLS_TOP_UNITS` in `tb_top`. With those eight and the netlists of the transmit framer, both client adapters, the deframer and the line stage swapped in together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes at a load average of about 33 on 8 cores, and it turns `acf_line_stage` alone (63,272 cells) into 47 MB of C++. These five units and the RAM units are therefore checked for X only, and none of them has been run in `tb_top` on its own (`GLS_STEPS=each`) yet. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS` |
 | The four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. In the clean-clone `.ci/run` after that fix, `cn_lock_offsets_0-47` (48 offsets) and the test of review case RR-1, `cn_lock_rst_n_edge`, passed, and both are no longer flagged. The four regress ranges over all 1,280 offsets have not been run since |
-| Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun |
+| Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun. `rx_steps_4x100g` sends GCC bytes in its second and last step only, so no byte of an earlier step is in flight when a rate is drawn |
 | Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured. `make synth` maps it as a unit now, and its mapping was still in ABC after 80 minutes on the loaded machine, with 176,628 generic cells before mapping, 136,573 of them multiplexers from the flip placement by bit index. The top-level tests were not run with the store |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not yet timed the top over the unit models | The last run of `make synth` mapped 30 of the 31 units and timed each of them on its own at 3.0 ns. Every one meets it, the ranking stage with the least slack (402 ps). Mapping took from 3 s (the syndrome queue) to 65 minutes (the ranking stage) on the loaded machine, and the closing store was still in its ABC mapping after 80 minutes. The largest unit timing, the flip map flat with its banks, took 473 s and 4.0 GB. The run then wrote the unit models and had made 22 of the 26 when this was written, 6 of them extracted timing models (37 minutes for the 1,682 inputs of `acf_accept_group`). An extracted timing model takes one timing search per input bit, so the wide units are the slowest step. The run went on to an extracted model of the flip map (846,611 cells on its port paths, 42,633 input bits), which at the rate of `acf_accept_group` would take many hours, so `make synth` now keeps the flip map as a logic model, and that has not been run. The ranking stage (6,350 input bits), the acceptance cycle and the closing store were still to come. The top has therefore not been mapped or timed, and its worst slack and worst endpoint groups are not measured. The earlier top timing by hand over 23 unit models failed at -2,488 ps, with every failing endpoint reached through `sched_core_flush`, which leaves `acf_iter_sched` from one INVx1. The standard ABC script already buffers the unit inputs and flop outputs, and `buffer -p` changes no netlist, so neither reaches this net. In the netlists of the last run the INVx1 still drives 256 pins of the 128 syndrome queues, 400 pins of the 80 flip-map banks through the flip map's flush input and about 25 further pins directly, about 460 fF against the cell's limit of 46 fF, because ABC does not see a net that runs from one box to other boxes. The box-input buffering described with the synthesis table puts these pins behind buffer trees, and the top has not been timed with it. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer to `pready` and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL (`pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle), and in the control unit's netlist `pready` now leaves its own flop through one inverter, but neither path has been timed at the top. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells, before the closing store). The asynchronous reset and set pins are not timed before placement, because the reset nets are buffered only in layout, and the flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
 | `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners, with the port delays counted from the clock port. The port delays are now counted from the clock at a flop of the unit, and with that acf_lane_read_mux and acf_fm_bank (its macro placed by script) pass clock tree synthesis and global routing with positive slack, but neither finished detailed routing in the time available. acf_dec_lane and acf_retire_scan have not reached the end of routing, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason. Both flows were resumed from global routing for a second attempt at detailed routing and stopped again after about 40 minutes, to leave memory to a run of `.ci/run`: acf_lane_read_mux had reached 30% of its first iteration with 560 violations (6 GB), acf_fm_bank 20% with none |
-| Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion: `reset_cg.phase.head`, `scenario_cg.window_ratio` W = 5 at 1e-4 (`window[3]_x_ratio[3]`), `top_cg.burst_length` lengths 1 and 3, `top_cg.gcc_length.none`, and `top_cg.window_chan` W = 3 and W = 4 with mode 2. They need tests or written exclusions before CI runs `make cover-points` |
+| No full `make coverage` has run with the tests of the seven unhit bins | In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion. Each of them now has a test: `reset_cg.phase.head` (`rs_frame_head`), `scenario_cg.window_ratio` `window[3]_x_ratio[3]`, which is W = 5 at 2e-3 (`rx_ratio_2e-3_w5`), and `top_cg.burst_length` lengths 16 and 640, `top_cg.gcc_length.none` and `top_cg.window_chan` W = 3 and W = 4 in 4x100G (`rx_steps_4x100g`). A run of these three tests and `mn_rx_counters` alone passed and hit all seven bins. `make coverage` now fails on any unhit point, but the whole list has not been run with it yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
-| TX_SRST does not restart the line PRBS generator or the error insertion | The interface specification holds both in reset while TX_SRST is set. The line stage only restarts them when they are switched on or the gap changes, and it drops even that restart when it falls in TX_SRST, because no word is sent then. After the release the generator and the group count go on from their state before the reset. This was found by reading the line stage for the M26 miter, and no test covers it yet |
-| `.ci/run` misses the aim of half an hour on 8 cores and the two-hour limit on 2 cores | A clean-clone `.ci/run` with an empty HOME, on a quiet 8-core machine before the closing store was added, passed in 2,346 s (39 minutes). With the closing store it ran for 2,419 s on 8 cores (clean clone, empty HOME, with two layouts and a synthesis running beside it) and failed only `mn_rx_counters`, now flagged known. The last clean-clone run, alone on the 8-core machine with `dv/tests/durations.txt` in place, passed in 2,229 s (37 minutes). In it the longest unit tests took the first test slots and waited up to 8 minutes for their testbenches, which are built one at a time beside `tb_top`, so ordering by duration alone does not shorten the run. On 2 cores (`taskset -c 6,7`, clean clone, empty HOME) it ran for 7,091 s (1 hour 58 minutes) and was stopped with 137 of the 171 tests done, while the other 6 cores ran syntheses, layouts and testbench builds at a load average of 20 to 40. By then the top-level testbench had taken 2,069 s to build, the 137 tests 9,122 s of run time, and `make mutants` 4,237 s for its 29 rows (all killed), one row at a time. `make elab` was killed by the kernel for lack of memory in that run, so it is not a valid run of the checks, and its times are upper bounds for a quiet machine. `dv/tests/durations.txt`, which orders the tests longest first and the mutants shortest catching test first, is now written by `make durations` from the test times of a clean-clone run on 8 cores. The largest shares are the 11 mutant rows whose catching tests need the top-level testbench, each of which verilates `tb_top` again, and the top-level tests themselves |
-| The acceptance proofs have not finished, and the acceptance checker is not bound in simulation | `make formal-open` runs the two request stages and the acceptance cycle at 4 lanes, reading package copies written by `dv/formal/small_pkg.py`, in two jobs, `acf_accept` (syndrome queues, room, deferred lanes) and `acf_accept_masks` (flip-map masks). Neither has finished on the shared machine: k-induction of depth 2 with Yices passed its base cases but had not closed after 30 minutes, and PDR had proved two of the five properties of `acf_accept` (`eligible_ok`, `deferred_ok`) when it was stopped. Both jobs are therefore kept out of `make formal` (`dv/formal/open_jobs.txt`). The planted faults F7 and F8 were each caught by a bounded run of depth 4. The checker `acf_accept_chk` holds the same properties as concurrent assertions. Bound in the decoding-core testbench before the closing store was added, it held in `dec_core_ratio_2e-3_w4`, `dec_core_accept_w2` and `dec_core_burst_16_adjacent_w2`, and `dec_core_wseq_6-2` ran into the 900 s wall-clock limit of that run on a loaded machine with no assertion reported. The checker now takes the stored flips as not deferred, but it has not been run since, and its cost in simulation is not measured, so it is bound in no testbench of `make test` yet, only in the proof harness. The acceptance is checked against the model in every cycle of the `dec_core_*` tests |
+| The restart of the line PRBS generator at TX_SRST is not checked by a test | The line stage now holds the PRBS generator and the error insertion in their start state while TX_SRST is set, as the interface specification says, so both restart at word 0 of frame 0 after the release. Before, both went on from their state before the reset. `tx_srst_line` checks the error insertion across two soft resets against the model. The generator's restart is not checked, because the transmit scoreboard finds frame 0 of each epoch by its marker, which the generator's output replaces |
+| `.ci/run` has not been timed in full since its scheduling changed | `make test` now shares the cores between testbench builds and tests. A test takes a slot only once its testbench is built, the unit testbenches are built beside `tb_top` in the order of the time of their tests, and the top-level tests start as soon as `tb_top` is built. A mutant row runs its unit tests first, shortest first, and builds a testbench only when its next test needs it, so a row caught by a unit test never builds `tb_top`. Every build, test and mutant row and every CI step now reports its CPU seconds (`build/test/logs/cpu.txt`, `build/mutants/cpu.txt` and the step lines of `.ci/run`). The pieces were measured in CPU seconds (user and system) on the shared 8-core machine at a load average of 25 to 75. The cold build of `tb_top` took 984 s, 86 s of it in Verilator. A mutant row against top-level tests (M51) took 121 s, almost all of it for the rebuild of `tb_top` through the compiler cache. `make lint` took 132 s, `make formal` 32 s and `make vectors` 21 s. The ten unit testbenches took 1,450 s to build cold, the largest `tb_dec_core` (468 s) and `tb_frame_aligner` (377 s). Their 68 tests all passed and took 616 s, 0.20 of their listed time. Two mutant rows against unit tests took 11 s (M25) and 53 s (M27). Seven top-level tests used between 0.21 and 0.45 of their time in `dv/tests/durations.txt` as CPU seconds, 0.375 in total, which puts the 102 top-level tests at about 2,600 s. With about 1,800 s for the 28 mutant rows that run (10 of them rebuild `tb_top`) and about 200 s for `make elab` and `make coverage`, a whole `.ci/run` needs about 7,850 s of CPU, or about 65 minutes on 2 cores that never idle. The critical path, the build of `tb_top` and then its longest test (116 s of CPU for `rx_random_resets`), is far shorter. On 8 cores the same work is about 16 minutes per core. These are estimates. A clean-clone `.ci/run` with an empty HOME under `taskset -c 4-7` was stopped after 25 minutes, with `tb_top` still compiling, because the machine had run out of memory, so neither the CPU seconds of a whole run nor a run on 2 cores has been measured. `make elab` was killed by the kernel for lack of memory at 6.9 GB and 103 s of CPU, and stopped in the clean-clone run to free memory, so its CPU seconds are not known and the CI machine needs more than 7 GB for it. `dv/tests/durations.txt` still holds the wall seconds of the last 8-core run. `make durations` now writes the CPU seconds of each test and should be run after the next full `make test` |
+| The flip-map mask proof of the acceptance has not closed | `make formal` proves the two request stages and the syndrome side of the acceptance at 2 lanes (`acf_accept_stage_one`, `acf_accept_stage_two` and `acf_accept`, see `dv/formal/README.md`). The mask job `acf_accept_masks`, k-induction of depth 1 with Bitwuzla, had not closed after 1350 s on the shared machine (955 s of process time) and is kept in `dv/formal/open_jobs.txt`, so `make formal-open` fails on it. Its planted fault F7 is caught by a bounded run of depth 5. The checker `acf_accept_chk` holds the same properties as concurrent assertions and is bound in every `dec_core_*` test, where they held in all 21 tests |
