@@ -142,12 +142,13 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | Every instance of the units above except the closing store | `make synth` | 1 | 4,913,711 | 518,880 | 120 | 402, the units on their own |
 
 Every row is from one run of `make synth` on the RTL with the closing store,
-before the latest changes to the line stage, the PRE_FEC counter, the
-deframer and the lane-count casts and layout of the decoding core, so the rows
-of those units can differ slightly from the present RTL. That run asked ABC to buffer the fanout of the unit inputs and
-flop outputs as well (`buffer -p`), which gives the same netlists as the
-standard script (the control unit, the flip map and its bank are the same byte
-for byte), so the unit mapping is back to the standard script. The cells of the ranking stage, the acceptance cycle and the
+before the latest changes to the line stage, the PRE_FEC counter, the deframer
+and the lane-count casts and layout of the decoding core, so the rows of those
+units can differ slightly from the present RTL. That run asked ABC to buffer
+the fanout of the unit inputs and flop outputs as well (`buffer -p`), which
+gives the same netlists as the standard script (the control unit, the flip map
+and its bank are the same byte for byte), so the unit mapping is back to the
+standard script. The cells of the ranking stage, the acceptance cycle and the
 flip map include their selection modules and banks, and their own logic is
 184,740, 89,596 and 75,811 cells. The last row adds up every instance of the
 units that the top instantiates, without the closing store, whose mapping had
