@@ -84,6 +84,7 @@ before placement, at the slow corner with an ideal clock.
 | Window latency, generator write to window output | `make test` (`dec_core_clean_w*`) | 320 W + 46 cycles for every row pair, RTL and model | |
 | Transmit latency L_TX, constant for every slot | `make test` (`tx_*`) | 10 cycles | at most 32, constant |
 | Aligner lock, all 1,280 offsets | `make test` (`frame_aligner_offsets`) | second marker, at most 332 words after reset release | within 4 frames |
+| Lock at the top level from all 1,280 offsets | `make regress` (`cn_lock_offsets_*`) | every offset locks in the cycle of the aligner model, at most 327 cycles after the first marker received after the release. The line words received in reset never count | within 4 frames |
 | Aligner hold at an input error ratio of 1e-2 | `make test` (`frame_aligner_noisy`) | 2,000 frames, 0 bad markers, 0 losses | holds lock |
 | Aligner hold at 1e-2 at the top level | `make regress` (`cn_lock_hold_1e-2`) | 210 frames with 859,410 line errors, never out of frame, LOF_EVENTS 0 | holds lock |
 | GCC at 256 bytes a frame with m_gcc backpressure | `make test` (`gl_gcc_full`) | 256 bytes in every transmit frame, 5,610 bytes received, 4,802 delivered in order and 808 dropped and counted in GCC_DROP, as the FIFO model gives | every byte delivered or counted |
@@ -390,7 +391,6 @@ acf_gcc_rx_fifo did not finish in the time available.
 | Issue | Reason |
 |---|---|
 | `make gls` runs its top-level test with eight of the unit netlists | `rx_clean_w2` passed with the eight netlists of `GLS_TOP_UNITS` in `tb_top`. With those eight and the netlists of the transmit framer, both client adapters, the deframer and the line stage swapped in together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes at a load average of about 33 on 8 cores, and it turns `acf_line_stage` alone (63,272 cells) into 47 MB of C++. These five units and the RAM units are therefore checked for X only, and none of them has been run in `tb_top` on its own (`GLS_STEPS=each`) yet. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS` |
-| The four `cn_lock_offsets_*` ranges of `make regress` are still flagged known | They failed because the aligner counted a marker whose bits reached it in the last cycles of an RX_SRST. The interface specification now states that line words received in reset never count, and the aligner marks its two words and its search stages valid only after the release. In the clean-clone `.ci/run` after that fix, `cn_lock_offsets_0-47` (48 offsets) and the test of review case RR-1, `cn_lock_rst_n_edge`, passed, and both are no longer flagged. The four regress ranges over all 1,280 offsets have not been run since |
 | Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun. `rx_steps_4x100g` sends GCC bytes in its second and last step only, so no byte of an earlier step is in flight when a rate is drawn |
 | Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured. `make synth` maps it as a unit now, and its mapping was still in ABC after 80 minutes on the loaded machine, with 176,628 generic cells before mapping, 136,573 of them multiplexers from the flip placement by bit index. The top-level tests were not run with the store |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
