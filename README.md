@@ -84,7 +84,7 @@ before placement, at the slow corner with an ideal clock.
 | Window latency, generator write to window output | `make test` (`dec_core_clean_w*`) | 320 W + 46 cycles for every row pair, RTL and model | |
 | Transmit latency L_TX, constant for every slot | `make test` (`tx_*`) | 10 cycles | at most 32, constant |
 | Aligner lock, all 1,280 offsets | `make test` (`frame_aligner_offsets`) | second marker, at most 332 words after reset release | within 4 frames |
-| Lock at the top level from all 1,280 offsets | `make regress` (`cn_lock_offsets_*`) | every offset locks in the cycle of the aligner model, at most 327 cycles after the first marker received after the release. The line words received in reset never count | within 4 frames |
+| Lock at the top level from all 1,280 offsets | `make regress` (`cn_lock_offsets_*`) | every offset locks after an RX_SRST release, seen on STATUS at most 327 cycles after the first marker received after the release and never before the aligner model is in sync (line words received in reset never count) | within 4 frames |
 | Aligner hold at an input error ratio of 1e-2 | `make test` (`frame_aligner_noisy`) | 2,000 frames, 0 bad markers, 0 losses | holds lock |
 | Aligner hold at 1e-2 at the top level | `make regress` (`cn_lock_hold_1e-2`) | 210 frames with 859,410 line errors, never out of frame, LOF_EVENTS 0 | holds lock |
 | GCC at 256 bytes a frame with m_gcc backpressure | `make test` (`gl_gcc_full`) | 256 bytes in every transmit frame, 5,610 bytes received, 4,802 delivered in order and 808 dropped and counted in GCC_DROP, as the FIFO model gives | every byte delivered or counted |
