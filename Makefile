@@ -53,7 +53,13 @@ PNR_UTIL_acf_accept_syn_mux := 6
 PNR_UTIL_acf_accept_fm_mux := 20
 PNR_UTIL_acf_accept_fm_port := 20
 PNR_UTIL_acf_lane_read_mux := 7
-PNR_UTIL_acf_retire_scan := 9
+# The retire scan has 5,154 pins since the closing store, too many for the
+# die edge at 9%
+PNR_UTIL_acf_retire_scan := 6
+
+# Spread the lane, which is dense at detailed routing. At 40% the router had
+# 11,331 violations at 90% of its first iteration and 7.3 GB
+PNR_UTIL_acf_dec_lane := 25
 
 # Place the RAM macros by script, because the macro placer did not finish
 PNR_MACROS_acf_fm_bank := syn/pnr/macro_edge.tcl

@@ -332,23 +332,31 @@ lower core utilization, which the Makefile sets per unit (6% to 20% against
 of its instances in the design. acf_chan_track and acf_align_fsm are
 submodules of the receive deframer and the frame aligner.
 
-The units that are in the list but not in the table did not get through.
-The runs shared the 8 cores with other jobs at a load of 30 to 60, so each
-stage took several times its usual time. Slack after global routing is the
-worst of both corners with parasitics estimated from the global routes.
+The units that are in the list but not in the table did not get through
+`make pnr UNIT=<unit>`. The runs shared the 8 cores with other jobs at a load
+of 15 to 60, so each stage took several times its usual time, and at most two
+layouts ran at once within 8 GB. Slack after global routing is the worst of
+both corners with parasitics estimated from the global routes. Memory is the
+peak of the detailed router's process.
 
 | Unit | Furthest stage | Reason |
 |---|---|---|
-| acf_lane_read_mux | detailed routing | stopped at 10% of the first iteration of the detailed router, with no violation so far, when the time ran out. With the port delays counted from a flop of the unit, clock tree synthesis repairs hold with 1,025 buffers, and after global routing the unit has 13,372 cells, 1,354 ps of setup slack and 18 ps of hold slack |
-| acf_fm_bank | detailed routing | stopped at 10% of the first iteration of the detailed router, with no violation so far, when the time ran out. Its macro is placed at the lower left corner of the core by `syn/pnr/macro_edge.tcl`, mirrored so that its pins face the cells. After global routing the unit has 16,647 cells and one macro, 871 ps of setup slack and 22 ps of hold slack |
-| acf_dec_lane, TAG_W 6 | detailed routing | not finished in the time available, not run again |
-| acf_retire_scan | global routing | not finished in the time available, not run again |
-| acf_gen_buffer, acf_tx_framer, acf_delay_line | none | not run in the time available |
+| acf_lane_read_mux | detailed routing | stopped twice in the first iteration of the detailed router, at 10% with no violation when the time ran out, and after a restart from global routing at 30% with 560 violations (6 GB) after about 40 minutes, to leave memory to a run of `.ci/run`. With the port delays counted from a flop of the unit, clock tree synthesis repairs hold with 1,025 buffers, and after global routing the unit has 13,372 cells, 1,354 ps of setup slack and 18 ps of hold slack |
+| acf_fm_bank | detailed routing | stopped twice in the first iteration of the detailed router, at 10% when the time ran out, and after a restart from global routing at 20% after about 40 minutes, both times with no violation. Its macro is placed at the lower left corner of the core by `syn/pnr/macro_edge.tcl`, mirrored so that its pins face the cells. After global routing the unit has 16,647 cells and one macro, 871 ps of setup slack and 22 ps of hold slack |
+| acf_dec_lane, TAG_W 6 | detailed routing | run twice at 40% utilization. In the second run the unit had 25,092 cells, 355 ps of setup slack and 27 ps of hold slack after global routing, which used 28% of the routing resources with no overflow. The detailed router then had 3,812 violations at 30% of its first iteration and 11,331 at 80% and 90%, and it was stopped there after 53 minutes at 7.3 GB to keep both layouts within 8 GB. The unit is dense at detailed routing, so the Makefile now places it at 25%, which has not been run yet |
+| acf_retire_scan | detailed routing | second run. The closing store gave the unit 640 more inputs, 5,154 pins in all, and at 9% the pin placer found only 4,836 positions for them (PPL-0024). The Makefile now places it at 6%. There the flow maps it to 10,804 cells, and after global routing it has 18,276 cells, 2 ps of setup slack and 9 ps of hold slack, with no overflow. The detailed router reached 30% of its first iteration with 1,049 violations after 4 minutes, but at 10.0 GB, so it was stopped to get back within 8 GB |
+| acf_gen_buffer | detailed routing | first run, at 40%. Global routing took 42 minutes, most of it in pin access, and after it the unit had 33,829 cells, 780 ps of setup slack and 12 ps of hold slack, with no overflow. The detailed router spent 26 minutes in its own pin access and was stopped at the start of its first iteration (3.3 GB), because the lane's router beside it had grown to 5.1 GB |
+| acf_tx_framer | global routing | first run, at 40%. The flow maps it to 33,010 cells, and after clock tree synthesis it has 36,294 cells, 1,357 ps of setup slack and 19 ps of hold slack. It was stopped in the pin access of global routing after 10 minutes, when the time ran out |
+| acf_delay_line | global placement | first run, at 40%, with its 40 RAM macros placed by the flow's macro placer in 3 minutes (40,630 cells, core of 292,300 um^2). It was stopped in the second timing-driven pass of global placement after 7 minutes, when the time ran out. The placer's routing estimate then had 13% of its tiles overflowed |
 
 The units above 40,000 cells in `make synth` have not been taken through the
 flow. They have to be split into their submodules or reduced through a size
 parameter. Of the submodules, acf_chan_track and acf_align_fsm are routed and
-acf_gcc_rx_fifo did not finish in the time available.
+acf_gcc_rx_fifo did not finish in the time available. The encoder's parity
+column bank (`acf_stc_col_bank` with COLUMNS 34, 2,381 flops by its RTL) is
+the smallest of the submodules that have not been run, so it can go next with
+`PNR_PARAMS_acf_stc_col_bank := COLUMNS 34`. Its information bank (COLUMNS
+606) holds about 41,000 flops.
 
 | Unit | Cells in `make synth` | Way to a layout |
 |---|---|---|
@@ -377,7 +385,7 @@ acf_gcc_rx_fifo did not finish in the time available.
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not yet timed the top over the unit models | `make synth` no longer times the flat hierarchy, which took 20.5 GB, but the top over models of the units' port paths. Its first run had mapped 28 of the 30 units when this was written, the ranking stage and the acceptance cycle were still being mapped, and the flip map and the syndrome generator had not been timed, so `make synth` has not timed the top yet. Every unit timed so far meets 3.0 ns (table above). The top's timing script (`syn/top_sta.tcl`) was run by hand over the models of 21 units, with the ranking stage, the acceptance cycle, the set write and the flip map as empty black boxes (1.7 GB, 157 s). It found one failing path group, worst -477 ps into the first request stage, and the next endpoint had +52 ps. With the set write and the flip map added (23 unit models, 1,292,816 cells, 5.3 GB, 309 s) it gave -2,488 ps at 39,074 endpoints, the worst into the set memories' `mem_write` through the syndrome queues' commits and the set write. In both runs every failing endpoint was reached through one net: `sched_core_flush` leaves `acf_iter_sched` from one INVx1 that drives about 280 loads in the decoding core (1,590 ps), and 685 loads (2,945 ps) once the set write and the flip map are in, on paths that start at the RX_SRST flop of the control unit. Unit synthesis sizes each output for a single load, so this net stays unbuffered until layout. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer through one inverter with 27,167 loads to `pready`, and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL: `pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle, so every set-memory write comes from flops. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells) and the retire scan behind registers 748 ps (`acf_retire_scan_unit`). An extracted timing model takes one timing search per input bit, so for a wide unit it is the slowest step (24 minutes for the 1,682 inputs of `acf_accept_group` on the loaded machine, against 2 minutes for the 2,505 inputs of `acf_set_mem`). The flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
-| `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners, with the port delays counted from the clock port. The port delays are now counted from the clock at a flop of the unit, and with that acf_lane_read_mux and acf_fm_bank (its macro placed by script) pass clock tree synthesis and global routing with positive slack, but neither finished detailed routing in the time available. acf_dec_lane and acf_retire_scan have not reached the end of routing, and acf_gen_buffer, acf_tx_framer, acf_delay_line and every unit above 40,000 cells have not been run. The Layout part of the results gives each reason. Both flows were resumed from global routing for a second attempt at detailed routing and stopped again after about 40 minutes, to leave memory to a run of `.ci/run`: acf_lane_read_mux had reached 30% of its first iteration with 560 violations (6 GB), acf_fm_bank 20% with none |
+| `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners (`make pnr`), all with the port delays counted from the clock port. With the delays counted from the clock at a flop of the unit, no unit has finished detailed routing yet. acf_lane_read_mux and acf_fm_bank were stopped twice in the first iteration of the detailed router (30% with 560 violations at 6 GB, and 20% with none). acf_dec_lane, in its second run at 40%, was stopped at 90% of its first iteration with 11,331 violations at 7.3 GB, so the Makefile now places it at 25%, which has not been run. acf_gen_buffer, in its first run, was stopped at the start of its first iteration (3.3 GB) to keep both layouts within 8 GB. acf_retire_scan, now at 6% for its 5,154 pins, reached 30% of its first iteration with 1,049 violations, where its router was stopped at 10.0 GB. acf_tx_framer reached global routing and acf_delay_line global placement in their first runs before the time ran out. No unit above 40,000 cells has been run. The Layout part of the results gives the figures of each unit |
 | Unhit cover points do not fail `make coverage` yet | Every case of the decoding-core test plan and every row of the design review has a cover property (see `dv/coverage/README.md`). In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion: `reset_cg.phase.head`, `scenario_cg.window_ratio` W = 5 at 1e-4 (`window[3]_x_ratio[3]`), `top_cg.burst_length` lengths 1 and 3, `top_cg.gcc_length.none`, and `top_cg.window_chan` W = 3 and W = 4 with mode 2. They need tests or written exclusions before CI runs `make cover-points` |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
