@@ -404,7 +404,7 @@ the smallest of the submodules that have not been run, so it can go next with
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not timed the top over the unit models, a miss after two attempts | Two runs of `make synth` have been made toward a timed top, and neither reached it, so the top timing is listed as a miss. Its best figure is the hand timing of the earlier run over 23 unit models, -2,488 ps, all of it through the one unbuffered flush net described below. The last run of `make synth` mapped 30 of the 31 units and timed each of them on its own at 3.0 ns. Every one meets it, the ranking stage with the least slack (402 ps). Mapping took from 3 s (the syndrome queue) to 65 minutes (the ranking stage) on the loaded machine, and the closing store was still in its ABC mapping after 80 minutes. The largest unit timing, the flip map flat with its banks, took 473 s and 4.0 GB. The run then wrote the unit models and had made 22 of the 26 when this was written, 6 of them extracted timing models (37 minutes for the 1,682 inputs of `acf_accept_group`). An extracted timing model takes one timing search per input bit, so the wide units are the slowest step. The run went on to an extracted model of the flip map (846,611 cells on its port paths, 42,633 input bits), which at the rate of `acf_accept_group` would take many hours, so `make synth` now keeps the flip map as a logic model, and that has not been run. The ranking stage (6,350 input bits), the acceptance cycle and the closing store were still to come. The top has therefore not been mapped or timed, and its worst slack and worst endpoint groups are not measured. The earlier top timing by hand over 23 unit models failed at -2,488 ps, with every failing endpoint reached through `sched_core_flush`, which leaves `acf_iter_sched` from one INVx1. The standard ABC script already buffers the unit inputs and flop outputs, and `buffer -p` changes no netlist, so neither reaches this net. In the netlists of the last run the INVx1 still drives 256 pins of the 128 syndrome queues, 400 pins of the 80 flip-map banks through the flip map's flush input and about 25 further pins directly, about 460 fF against the cell's limit of 46 fF, because ABC does not see a net that runs from one box to other boxes. The box-input buffering described with the synthesis table puts these pins behind buffer trees, and the top has not been timed with it. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer to `pready` and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL (`pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle), and in the control unit's netlist `pready` now leaves its own flop through one inverter, but neither path has been timed at the top. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells, before the closing store). The asynchronous reset and set pins are not timed before placement, because the reset nets are buffered only in layout, and the flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
-| `make pnr` has routed only the small units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners (`make pnr`), all with the port delays counted from the clock port. With the delays counted from the clock at a flop of the unit, no unit has finished detailed routing yet. acf_lane_read_mux and acf_fm_bank were stopped twice in the first iteration of the detailed router (30% with 560 violations at 6 GB, and 20% with none). acf_dec_lane, in its second run at 40%, was stopped at 90% of its first iteration with 11,331 violations at 7.3 GB, so the Makefile now places it at 25%, which has not been run. acf_gen_buffer, in its first run, was stopped at the start of its first iteration (3.3 GB) to keep both layouts within 8 GB. acf_retire_scan, now at 6% for its 5,154 pins, reached 30% of its first iteration with 1,049 violations, where its router was stopped at 10.0 GB. acf_tx_framer reached global routing and acf_delay_line global placement in their first runs before the time ran out. No unit above 40,000 cells has been run. The Layout part of the results gives the figures of each unit |
+| `make pnr` has routed only the small units, a miss after two attempts at four units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners (`make pnr`), all with the port delays counted from the clock port. With the delays counted from the clock at a flop of the unit, no unit has finished detailed routing yet. acf_lane_read_mux and acf_fm_bank were stopped twice in the first iteration of the detailed router (30% with 560 violations at 6 GB, and 20% with none). acf_dec_lane, in its second run at 40%, was stopped at 90% of its first iteration with 11,331 violations at 7.3 GB, so the Makefile now places it at 25%, which has not been run. acf_gen_buffer, in its first run, was stopped at the start of its first iteration (3.3 GB) to keep both layouts within 8 GB. acf_retire_scan, now at 6% for its 5,154 pins, reached 30% of its first iteration with 1,049 violations, where its router was stopped at 10.0 GB. acf_tx_framer reached global routing and acf_delay_line global placement in their first runs before the time ran out. No unit above 40,000 cells has been run. acf_lane_read_mux, acf_fm_bank, acf_dec_lane and acf_retire_scan have had two attempts each and are listed as misses with the figures above. Detailed routing of these dense or pin-bound units needs more memory and time than the shared machine gave (6 to 10 GB and over 50 minutes for one iteration). The Layout part of the results gives the figures of each unit |
 | No full `make coverage` has run with the tests of the seven unhit bins | In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion. Each of them now has a test: `reset_cg.phase.head` (`rs_frame_head`), `scenario_cg.window_ratio` `window[3]_x_ratio[3]`, which is W = 5 at 2e-3 (`rx_ratio_2e-3_w5`), and `top_cg.burst_length` lengths 16 and 640, `top_cg.gcc_length.none` and `top_cg.window_chan` W = 3 and W = 4 in 4x100G (`rx_steps_4x100g`). A run of these three tests and `mn_rx_counters` alone passed and hit all seven bins. `make coverage` now fails on any unhit point, but the whole list has not been run with it yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
