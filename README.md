@@ -88,7 +88,7 @@ before placement, at the slow corner with an ideal clock.
 | Aligner hold at an input error ratio of 1e-2 | `make test` (`frame_aligner_noisy`) | 2,000 frames, 0 bad markers, 0 losses | holds lock |
 | Aligner hold at 1e-2 at the top level | `make regress` (`cn_lock_hold_1e-2`) | 210 frames with 859,410 line errors, never out of frame, LOF_EVENTS 0 | holds lock |
 | GCC at 256 bytes a frame with m_gcc backpressure | `make test` (`gl_gcc_full`) | 256 bytes in every transmit frame, 5,610 bytes received, 4,802 delivered in order and 808 dropped and counted in GCC_DROP, as the FIFO model gives | every byte delivered or counted |
-| RTL line and branch coverage | `make coverage` after `make test` | 99.9% of 2,497 line points and 99.7% of 686 branch points, after 18 exclusions of constant-table functions and one arm that `acf_top` cannot reach | 90% |
+| RTL line and branch coverage, cover points | `make coverage` after `make test` | 99.9% of 2,665 line points and 99.7% of 708 branch points, after 18 exclusions of constant-table functions and one arm that `acf_top` cannot reach. All 44 cover properties and every covergroup bin hit, with no exclusion of a cover point | 90%, and the test plan's cover points |
 | Decoder lane latency | `make test` (`dec_lane_*`) | 5 cycles | with the request stages and acceptance, fits the 13-cycle slot gap |
 | W sequences 6-2, 6-2-6, 6-5-6, 4-2-3, 2-6-2 in the model | `make test` (`rx_model_wseq_*`) | the table of the architecture document, no row pair lost or repeated | no word lost or repeated |
 | W changes 6-2, 2-6, 6-5-6, 4-2-3 and a random sequence end to end | `make test` (`rx_w_change_*`) | every client word delivered once, bit for bit equal to the model, catch-up at the specified rate | no word lost or repeated |
@@ -405,10 +405,9 @@ the smallest of the submodules that have not been run, so it can go next with
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not timed the top over the unit models, a miss after two attempts | Two runs of `make synth` have been made toward a timed top, and neither reached it, so the top timing is listed as a miss. Its best figure is the hand timing of the earlier run over 23 unit models, -2,488 ps, all of it through the one unbuffered flush net described below. The last run of `make synth` mapped 30 of the 31 units and timed each of them on its own at 3.0 ns. Every one meets it, the ranking stage with the least slack (402 ps). Mapping took from 3 s (the syndrome queue) to 65 minutes (the ranking stage) on the loaded machine, and the closing store was still in its ABC mapping after 80 minutes. The largest unit timing, the flip map flat with its banks, took 473 s and 4.0 GB. The run then wrote the unit models and had made 22 of the 26 when this was written, 6 of them extracted timing models (37 minutes for the 1,682 inputs of `acf_accept_group`). An extracted timing model takes one timing search per input bit, so the wide units are the slowest step. The run went on to an extracted model of the flip map (846,611 cells on its port paths, 42,633 input bits), which at the rate of `acf_accept_group` would take many hours, so `make synth` now keeps the flip map as a logic model, and that has not been run. The ranking stage (6,350 input bits), the acceptance cycle and the closing store were still to come. The top has therefore not been mapped or timed, and its worst slack and worst endpoint groups are not measured. The earlier top timing by hand over 23 unit models failed at -2,488 ps, with every failing endpoint reached through `sched_core_flush`, which leaves `acf_iter_sched` from one INVx1. The standard ABC script already buffers the unit inputs and flop outputs, and `buffer -p` changes no netlist, so neither reaches this net. In the netlists of the last run the INVx1 still drives 256 pins of the 128 syndrome queues, 400 pins of the 80 flip-map banks through the flip map's flush input and about 25 further pins directly, about 460 fF against the cell's limit of 46 fF, because ABC does not see a net that runs from one box to other boxes. The box-input buffering described with the synthesis table puts these pins behind buffer trees, and the top has not been timed with it. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer to `pready` and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL (`pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle), and in the control unit's netlist `pready` now leaves its own flop through one inverter, but neither path has been timed at the top. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells, before the closing store). The asynchronous reset and set pins are not timed before placement, because the reset nets are buffered only in layout, and the flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
 | `make pnr` has routed only the small units, a miss after two attempts at four units | Nine units and two submodules are routed with no DRC violation and non-negative slack at both corners (`make pnr`), all with the port delays counted from the clock port. With the delays counted from the clock at a flop of the unit, no unit has finished detailed routing yet. acf_lane_read_mux and acf_fm_bank were stopped twice in the first iteration of the detailed router (30% with 560 violations at 6 GB, and 20% with none). acf_dec_lane, in its second run at 40%, was stopped at 90% of its first iteration with 11,331 violations at 7.3 GB, so the Makefile now places it at 25%, which has not been run. acf_gen_buffer, in its first run, was stopped at the start of its first iteration (3.3 GB) to keep both layouts within 8 GB. acf_retire_scan, now at 6% for its 5,154 pins, reached 30% of its first iteration with 1,049 violations, where its router was stopped at 10.0 GB. acf_tx_framer reached global routing and acf_delay_line global placement in their first runs before the time ran out. No unit above 40,000 cells has been run. acf_lane_read_mux, acf_fm_bank, acf_dec_lane and acf_retire_scan have had two attempts each and are listed as misses with the figures above. Detailed routing of these dense or pin-bound units needs more memory and time than the shared machine gave (6 to 10 GB and over 50 minutes for one iteration). The Layout part of the results gives the figures of each unit |
-| No full `make coverage` has run with the tests of the seven unhit bins | In the last clean-clone `.ci/run` (169 tests passed, `mn_rx_counters` flagged known and failing, so its data is missing), `make coverage` found all 44 cover properties hit, 99.5% of the lines and 99.7% of the branches, and seven covergroup bins unhit with no exclusion. Each of them now has a test: `reset_cg.phase.head` (`rs_frame_head`), `scenario_cg.window_ratio` `window[3]_x_ratio[3]`, which is W = 5 at 2e-3 (`rx_ratio_2e-3_w5`), and `top_cg.burst_length` lengths 16 and 640, `top_cg.gcc_length.none` and `top_cg.window_chan` W = 3 and W = 4 in 4x100G (`rx_steps_4x100g`). A run of these three tests and `mn_rx_counters` alone passed and hit all seven bins. `make coverage` now fails on any unhit point, but the whole list has not been run with it yet |
 | The flip-map bank is proved on two mask bits of one watched word | The bank takes its sizes from the package, so the proof replaces its RAM by a model that stores mask bits 0 and 1 and reads the others as zero. The bank's data path treats every bit alike, so the two bits stand for all 256. The watched word is any of the 140 addresses |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant value. Verilator's lint reports it |
 | M26 is waived as equivalent by reasoning, not by a proof | `dv/mutants/waived.tsv` gives the reason. Its miter (`make mutant-equiv`) now asserts in every cycle that both copies hold the same error offset and positions and that the offset is at most 65,535, which by hand makes the step inductive at depth 1, and it assumes that a transmit stream starts at word 0 or in TX_SRST after a reset (see `dv/mutants/README.md`). The base case passes, but the induction step had not finished after 30 minutes of Yices on the shared machine, so `make mutant-equiv` still fails. M28 is no longer waived: it shows sof without valid at the client adapter's port, the client adapter checker now asserts that sof is low whenever valid is, and `make mutants` killed it with `tx_100g` |
 | The restart of the line PRBS generator at TX_SRST is not checked by a test | The line stage now holds the PRBS generator and the error insertion in their start state while TX_SRST is set, as the interface specification says, so both restart at word 0 of frame 0 after the release. Before, both went on from their state before the reset. `tx_srst_line` checks the error insertion across two soft resets against the model. The generator's restart is not checked, because the transmit scoreboard finds frame 0 of each epoch by its marker, which the generator's output replaces |
-| `.ci/run` has not been timed in full since its scheduling changed | `make test` now shares the cores between testbench builds and tests. A test takes a slot only once its testbench is built, the unit testbenches are built beside `tb_top` in the order of the time of their tests, and the top-level tests start as soon as `tb_top` is built. A mutant row runs its unit tests first, shortest first, and builds a testbench only when its next test needs it, so a row caught by a unit test never builds `tb_top`. Every build, test and mutant row and every CI step now reports its CPU seconds (`build/test/logs/cpu.txt`, `build/mutants/cpu.txt` and the step lines of `.ci/run`). The pieces were measured in CPU seconds (user and system) on the shared 8-core machine at a load average of 25 to 75. The cold build of `tb_top` took 984 s, 86 s of it in Verilator. A mutant row against top-level tests (M51) took 121 s, almost all of it for the rebuild of `tb_top` through the compiler cache. `make lint` took 132 s, `make formal` 32 s and `make vectors` 21 s. The ten unit testbenches took 1,450 s to build cold, the largest `tb_dec_core` (468 s) and `tb_frame_aligner` (377 s). Their 68 tests all passed and took 616 s, 0.20 of their listed time. Two mutant rows against unit tests took 11 s (M25) and 53 s (M27). Seven top-level tests used between 0.21 and 0.45 of their time in `dv/tests/durations.txt` as CPU seconds, 0.375 in total, which puts the 102 top-level tests at about 2,600 s. With about 1,800 s for the 28 mutant rows that run (10 of them rebuild `tb_top`) and about 200 s for `make elab` and `make coverage`, a whole `.ci/run` needs about 7,850 s of CPU, or about 65 minutes on 2 cores that never idle. The critical path, the build of `tb_top` and then its longest test (116 s of CPU for `rx_random_resets`), is far shorter. On 8 cores the same work is about 16 minutes per core. These are estimates. A clean-clone `.ci/run` with an empty HOME under `taskset -c 4-7` was stopped after 25 minutes, with `tb_top` still compiling, because the machine had run out of memory, so neither the CPU seconds of a whole run nor a run on 2 cores has been measured. `make elab` was killed by the kernel for lack of memory at 6.9 GB and 103 s of CPU, and stopped in the clean-clone run to free memory, so its CPU seconds are not known and the CI machine needs more than 7 GB for it. `dv/tests/durations.txt` still holds the wall seconds of the last 8-core run. `make durations` now writes the CPU seconds of each test and should be run after the next full `make test` |
+| `.ci/run` has not been timed on 2 cores | A clean-clone `.ci/run` with an empty HOME on the 8-core machine passed every check in 1,462 s (24 minutes): lint 230 s, elab 368 s, formal 163 s (9 proofs), test 1,410 s (177 tests), mutants 925 s (29 rows, all killed) and coverage 7 s, with 9,114 s of CPU in the steps (test 6,491 s, mutants 2,066 s, elab 274 s, lint 152 s, formal 124 s). Two layouts were still running beside it in its first quarter of an hour. `make test` now shares the cores between testbench builds and tests: a test takes a slot only once its testbench is built, the unit testbenches are built beside `tb_top` in the order of the time of their tests, and the top-level tests start as soon as `tb_top` is built (488 s, 1,081 s of CPU, from an empty compiler cache). A mutant row runs its unit tests first and builds a testbench only when its next test needs it. Every build, test, mutant row and CI step reports its CPU seconds (`build/test/logs/cpu.txt`, `build/mutants/cpu.txt` and the step lines of `.ci/run`), and `dv/tests/durations.txt` holds the CPU seconds of that run. The 9,114 s of CPU put a 2-core run at about 76 minutes if the two cores never idle, inside the two-hour limit, but a run on 2 cores has not been measured since the scheduling changed. The last attempt, on the machine shared with layouts and syntheses, was stopped at 25 minutes when memory ran out. `make elab` alone needs about 7 GB |
 | The flip-map mask proof of the acceptance has not closed | `make formal` proves the two request stages and the syndrome side of the acceptance at 2 lanes (`acf_accept_stage_one`, `acf_accept_stage_two` and `acf_accept`, see `dv/formal/README.md`). The mask job `acf_accept_masks`, k-induction of depth 1 with Bitwuzla, had not closed after 1350 s on the shared machine (955 s of process time) and is kept in `dv/formal/open_jobs.txt`, so `make formal-open` fails on it. Its planted fault F7 is caught by a bounded run of depth 5. The checker `acf_accept_chk` holds the same properties as concurrent assertions and is bound in every `dec_core_*` test, where they held in all 21 tests |
