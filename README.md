@@ -400,7 +400,7 @@ the smallest of the submodules that have not been run, so it can go next with
 |---|---|
 | `make gls` runs its top-level test with eight of the unit netlists | `rx_clean_w2` passed with the eight netlists of `GLS_TOP_UNITS` in `tb_top`. With those eight and the netlists of the transmit framer, both client adapters, the deframer and the line stage swapped in together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes at a load average of about 33 on 8 cores, and it turns `acf_line_stage` alone (63,272 cells) into 47 MB of C++. These five units and the RAM units are therefore checked for X only, and none of them has been run in `tb_top` on its own (`GLS_STEPS=each`) yet. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS` |
 | Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun. `rx_steps_4x100g` sends GCC bytes in its second and last step only, so no byte of an earlier step is in flight when a rate is drawn |
-| Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured. `make synth` maps it as a unit now, and its mapping was still in ABC after 80 minutes on the loaded machine, with 176,628 generic cells before mapping, 136,573 of them multiplexers from the flip placement by bit index, and the run was stopped after about 115 minutes. A rewrite of the flip placement as an XOR of bit-index matches cuts the multiplexers to 18,963 in the generic netlist, but it has not been mapped or tested. Every top-level test of `make test` passed with the store in the last clean-clone `.ci/run` |
+| Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured. `make synth` maps it as a unit now, and its mapping was still in ABC after 80 minutes on the loaded machine, with 176,628 generic cells before mapping, 136,573 of them multiplexers from the flip placement by bit index, and the run was stopped after about 100 minutes. A rewrite of the flip placement as an XOR of bit-index matches cuts the multiplexers to 18,963 in the generic netlist, but it has not been mapped or tested. Every top-level test of `make test` passed with the store in the last clean-clone `.ci/run` |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | `make synth` gives about 1.91 million cells: the first request stage 229,494, the ranking stage 526,994, the acceptance cycle 202,521, the 128 syndrome queues 96,128 and the 80 flip-map banks 856,560. Two attempts were made: the pipelined acceptance, and a rebuilt flip-map bank (14,418 to about 10,600 cells, newest entry held apart from a ring of three). About 8,000 cells a bank is the floor under the specified rule, because every bank holds four 256-bit masks and forwards them to the output read. Reaching the aim needs a change of the rule, for example a queue depth of 2 (6,424 cells a bank) or no forwarding from queued entries (which would push the receive latency to about 320 W + 69). The flip map's own logic adds 75,811 cells outside this aim |
 | `make synth` has not timed the top over the unit models, a miss after two attempts | Two runs of `make synth` have been made toward a timed top, and neither reached it, so the top timing is listed as a miss. Its best figure is the hand timing of the earlier run over 23 unit models, -2,488 ps, all of it through the one unbuffered flush net described below. The last run of `make synth` mapped 30 of the 31 units and timed each of them on its own at 3.0 ns. Every one meets it, the ranking stage with the least slack (402 ps). Mapping took from 3 s (the syndrome queue) to 65 minutes (the ranking stage) on the loaded machine, and the closing store was still in its ABC mapping after 80 minutes. The largest unit timing, the flip map flat with its banks, took 473 s and 4.0 GB. The run then wrote the unit models and had made 22 of the 26 when this was written, 6 of them extracted timing models (37 minutes for the 1,682 inputs of `acf_accept_group`). An extracted timing model takes one timing search per input bit, so the wide units are the slowest step. The run went on to an extracted model of the flip map (846,611 cells on its port paths, 42,633 input bits), which at the rate of `acf_accept_group` would take many hours, so `make synth` now keeps the flip map as a logic model, and that has not been run. The ranking stage (6,350 input bits), the acceptance cycle and the closing store were still to come. The top has therefore not been mapped or timed, and its worst slack and worst endpoint groups are not measured. The earlier top timing by hand over 23 unit models failed at -2,488 ps, with every failing endpoint reached through `sched_core_flush`, which leaves `acf_iter_sched` from one INVx1. The standard ABC script already buffers the unit inputs and flop outputs, and `buffer -p` changes no netlist, so neither reaches this net. In the netlists of the last run the INVx1 still drives 256 pins of the 128 syndrome queues, 400 pins of the 80 flip-map banks through the flip map's flush input and about 25 further pins directly, about 460 fF against the cell's limit of 46 fF, because ABC does not see a net that runs from one box to other boxes. The box-input buffering described with the synthesis table puts these pins behind buffer trees, and the top has not been timed with it. Registering the flush would move the decoding schedule by a cycle, so the RTL is unchanged. The last flat timing gave -119,305 ps from the reset synchronizer to `pready` and about -3,150 ps into the set memories' `word_nonzero_q` flags. Both are fixed in the RTL (`pready` comes from a flop of its own, the reset is released to each unit and to each subunit of the decoding core and the window memory through a stage of its own, and the own write-backs are held for one cycle), and in the control unit's netlist `pready` now leaves its own flop through one inverter, but neither path has been timed at the top. The write side alone has 1,705 ps of slack (`make unit-synth UNIT=acf_set_write_unit UNIT_LIST=syn/acf_set_write_unit.f`, 285,087 cells, before the closing store). The asynchronous reset and set pins are not timed before placement, because the reset nets are buffered only in layout, and the flip map's stage still drives about 11,800 reset pins of its 80 banks. The deferred-lane count after the acceptance (about eight gate levels) is not measured |
