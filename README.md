@@ -107,11 +107,11 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 
 | Unit | Target | Instances | Cells | Flops | Macros | Worst slack at 3.0 ns (ps) |
 |---|---|---|---|---|---|---|
-| acf_ctl | `make synth` | 1 | 4,678 | 806 | 0 | 1,679 |
+| acf_ctl | `make synth` | 1 | 4,726 | 832 | 0 | 1,695 |
 | acf_client_tx | `make synth` | 1 | 91,878 | 15,492 | 0 | 2,391 |
 | acf_tx_framer | `make synth` | 1 | 32,344 | 7,902 | 0 | 2,146 |
 | acf_stc_encoder | `make synth` | 1 | 314,998 | 48,950 | 0 | 2,238 |
-| acf_line_stage | `make synth` | 1 | 63,272 | 5,999 | 0 | 1,246 |
+| acf_line_stage | `make synth` | 1 | 62,790 | 5,999 | 0 | 1,253 |
 | acf_frame_aligner | `make synth` | 1 | 196,403 | 9,160 | 0 | 1,694 |
 | acf_syn_gen | `make synth` | 1 | 317,524 | 46,464 | 0 | 2,253 |
 | acf_iter_sched | `make synth` | 1 | 525 | 71 | 0 | 2,178 |
@@ -136,16 +136,18 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 | acf_flip_map, with its 80 banks | `make synth` | 1 | 932,371 | 120,012 | 80 | 1,621 |
 | acf_close_store | `make synth` | 1 | still in its mapping | | | |
 | acf_out_merge | `make synth` | 1 | 74,351 | 17,463 | 0 | 1,490 |
-| acf_rx_deframer | `make synth` | 1 | 63,467 | 13,697 | 0 | 1,955 |
+| acf_rx_deframer | `make synth` | 1 | 63,502 | 13,697 | 0 | 1,929 |
 | acf_client_rx | `make synth` | 1 | 80,042 | 5,077 | 0 | 2,095 |
 | acf_top, own logic with the units above as black boxes | `make synth` | 1 | not mapped in this run | | | |
 | acf_top over the unit models | `make synth` | 1 | not timed in this run | | | |
-| Every instance of the units above except the closing store | `make synth` | 1 | 4,913,711 | 518,880 | 120 | 402, the units on their own |
+| Every instance of the units above except the closing store | `make synth` | 1 | 4,913,312 | 518,906 | 120 | 402, the units on their own |
 
 Every row is from one run of `make synth` on the RTL with the closing store,
-before the latest changes to the line stage, the PRE_FEC counter, the deframer
-and the lane-count casts and layout of the decoding core, so the rows of those
-units can differ slightly from the present RTL. That run asked ABC to buffer
+except the rows of the control unit, the line stage and the deframer, which
+were mapped and timed again by the same unit rules of `make synth` after their
+latest RTL changes (the PRE_FEC counter, the TX_SRST restart and the mode
+mismatch check). The rows of the ranking stage and the first request stage
+predate a rewrite of two index expressions that gives the same values. The main run asked ABC to buffer
 the fanout of the unit inputs and flop outputs as well (`buffer -p`), which
 gives the same netlists as the standard script (the control unit, the flip map
 and its bank are the same byte for byte), so the unit mapping is back to the
