@@ -237,7 +237,12 @@ RTL at once (142,508 cell instances, 96,128 of them in the 128 syndrome
 queues), and `rx_clean_w2` compares every client word with the model, as in
 the RTL runs. With the eight netlists, `rx_clean_w2` (seed 21) passed, with
 240 checks passed, 0 failed and 5,268 client word cycles checked, in 78 s after
-a build of 2,744 s at a load average of about 33.
+a build of 2,744 s at a load average of about 33. The transmit framer, both
+client adapters, the deframer and the line stage were then each swapped into
+`tb_top` alone (`GLS_STEPS=each`), and `rx_clean_w2` (seed 21) passed with each,
+240 checks passed, 0 failed and 5,268 client word cycles checked every time,
+after builds of 636 to 915 s. The X checks in the table ran on the netlists of
+the main run, before the latest changes to the line stage and the deframer.
 
 | Unit | Cells | Outputs checked | X check | In `tb_top` |
 |---|---|---|---|---|
@@ -249,11 +254,11 @@ a build of 2,744 s at a load average of about 33.
 | acf_lane_read_mux | 3,880 | `lane_in_valid_q1`, `lane_in_issue_q1` | pass | yes |
 | acf_syn_queue | 751 | `queue_occ` | pass | yes, all 128 |
 | acf_gen_buffer | 29,797 | `gen_bank_count` | pass | yes |
-| acf_tx_framer | 32,344 | `s_gcc_tready` | pass | no |
-| acf_client_tx | 91,878 | `s_client_tready`, `client_ctl_underrun`, `client_ctl_drop_count`, `client_ctl_frame_end` | pass | no |
-| acf_line_stage | 63,272 | `line_ctl_prbs_err` | pass | no |
-| acf_rx_deframer | 63,467 | `m_gcc_tvalid` and the status and event outputs to the control unit | pass | no |
-| acf_client_rx | 80,042 | `m_client_tvalid` | pass | no |
+| acf_tx_framer | 32,344 | `s_gcc_tready` | pass | alone, passed |
+| acf_client_tx | 91,878 | `s_client_tready`, `client_ctl_underrun`, `client_ctl_drop_count`, `client_ctl_frame_end` | pass | alone, passed |
+| acf_line_stage | 63,272 | `line_ctl_prbs_err` | pass | alone, passed with the netlist of the present RTL (62,790 cells) |
+| acf_rx_deframer | 63,467 | `m_gcc_tvalid` and the status and event outputs to the control unit | pass | alone, passed with the netlist of the present RTL (63,502 cells) |
+| acf_client_rx | 80,042 | `m_client_tvalid` | pass | alone, passed |
 | acf_fm_bank | 10,706 and one RAM macro | `bank_state`, `bank_inflight`, `bank_ram_en`, `bank_ram_we` | pass | no |
 | acf_delay_line | 38,170 and 40 RAM macros | `delay_buffer_valid`, `delay_buffer_load` | pass | no |
 
@@ -400,7 +405,7 @@ the smallest of the submodules that have not been run, so it can go next with
 
 | Issue | Reason |
 |---|---|
-| `make gls` runs its top-level test with eight of the unit netlists | `rx_clean_w2` passed with the eight netlists of `GLS_TOP_UNITS` in `tb_top`. With those eight and the netlists of the transmit framer, both client adapters, the deframer and the line stage swapped in together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes at a load average of about 33 on 8 cores, and it turns `acf_line_stage` alone (63,272 cells) into 47 MB of C++. These five units and the RAM units are therefore checked for X only, and none of them has been run in `tb_top` on its own (`GLS_STEPS=each`) yet. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS` |
+| `make gls` has not run the largest units at gate level | `rx_clean_w2` passed with the eight netlists of `GLS_TOP_UNITS` in `tb_top` at once, and with each of the transmit framer, both client adapters, the deframer and the line stage alone in `tb_top` (`GLS_STEPS=each`). With those thirteen together (473,511 cell instances), Verilator had not finished elaborating `tb_top` after 54 minutes, and it turns `acf_line_stage` alone into 47 MB of C++. The RAM units are checked for X only. The largest units (encoder, aligner, syndrome generator, set memories, decoder lanes, acceptance, flip map) are not in `GLS_UNITS`, so no gate-level run covers them |
 | Multi-step top-level tests draw the `m_gcc` ready rate of each step without regard to the GCC bytes of earlier steps still in flight | `rx_bursts_w4` overflowed the 512-byte receive GCC FIFO this way, because its "no overflow" constraint looked only at the step's own GCC input. That test now keeps the sink fast enough for every earlier step, but the channelization-order steps of `tb_top_rx_tests.svh` and the random steps of `tb_top_e2e_tests.svh` still redraw the rates step by step. They pass with their present seeds, and another seed could drop bytes that the predictor does not expect. Moving the rule into the scenario class would change the draws of every top-level test, so it waits for a full rerun. `rx_steps_4x100g` sends GCC bytes in its second and last step only, so no byte of an earlier step is in flight when a rate is drawn |
 | Closing flips that the closing store cannot take are still lost (AR-6, CS-4) | A closing flip is lost when it is refused by the queues and its closing rank reaches the free entries of the 16-entry closing store, and the rank counts accepted closing flips too (architecture document, section Closing flips). `dec_core_store_full_w2` makes such a pattern and loses 12 flips in 6 deferred lanes, as planned. In `make test` no other run loses a closing flip: `dec_core_accept_w2` stores its 10 closing flips and corrects every bit (4, 4 and 2 bits stayed wrong with the queue rule alone), and the store takes 1 flip in `rx_model_ratio_4e-3`, 8 in `rx_model_squeeze_1e-3` and 5 in `rx_model_squeeze_rows4_4e-3` at W = 2. A row that holds a stored flip is always counted as uncorrectable and marks its frame, and no test stores a miscorrection yet. The store's area and timing are not measured. `make synth` maps it as a unit now, and its mapping was still in ABC after 80 minutes on the loaded machine, with 176,628 generic cells before mapping, 136,573 of them multiplexers from the flip placement by bit index, and the run was stopped after about 100 minutes. A rewrite of the flip placement as an XOR of bit-index matches cuts the multiplexers to 18,963 in the generic netlist, but it has not been mapped or tested. Every top-level test of `make test` passed with the store in the last clean-clone `.ci/run` |
 | At W = 2 the specified schedule leaves 1 to 4 bits per three frames at 1e-3, and two row bursts in adjacent blocks leave their crossing bit | Measured on the model (`rx_model_ratio_1e-3`, row bursts) and at the RTL (`dec_core_burst_16_adjacent_w2`). The column half of each set gets one useful decode at W = 2 |
