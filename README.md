@@ -420,5 +420,5 @@ the smallest of the submodules that have not been run, so it can go next with
 | What a PRE_FEC run does when the output stops after its last frame is not specified | If loss of frame or RX_SRST comes after the 64th frame of a run is output but before the next frame's boundary publishes it, the RTL drops the run, as before the alignment of the runs. The specification does not say so, and no test places a loss of frame there |
 | W and CLIENT_LOOPBACK are not swept around the receive frame boundary | `rx_bound_shadow` writes RX_CFG.FEC_BYPASS and LINE_CFG.PRBS_CHK_EN in every cycle from four before to two after the boundary. W takes effect only at the next epoch start, and a sweep of CLIENT_LOOPBACK needs its own model of `m_client`, so neither is swept |
 | One register-access helper of the receive tests does not log its CTRL write | `write_then_read` of the receive tests drives a CTRL write and a read in the next access on the APB pins itself. Unlike `ctrl_write_read` of the line tests, it neither records the write in the testbench's APB log nor checks `pready` and `pslverr` of the write, so the two were not folded into one task. Whether any check that reads the APB log misses such a write has not been examined |
-| `.ci/run` takes 86 minutes on 2 cores | A clean-clone `.ci/run` with an empty HOME on the 8-core machine passed every check in 1,462 s (24 minutes): lint 230 s, elab 368 s, formal 163 s (9 proofs), test 1,410 s (177 tests), mutants 925 s (29 rows, all killed) and coverage 7 s, with 9,114 s of CPU in the steps (test 6,491 s, mutants 2,066 s, elab 274 s, lint 152 s, formal 124 s). Two layouts were still running beside it in its first quarter of an hour. `make test` now shares the cores between testbench builds and tests: a test takes a slot only once its testbench is built, the unit testbenches are built beside `tb_top` in the order of the time of their tests, and the top-level tests start as soon as `tb_top` is built (488 s, 1,081 s of CPU, from an empty compiler cache). A mutant row runs its unit tests first and builds a testbench only when its next test needs it. Every build, test, mutant row and CI step reports its CPU seconds (`build/test/logs/cpu.txt`, `build/mutants/cpu.txt` and the step lines of `.ci/run`), and `dv/tests/durations.txt` holds the CPU seconds of that run. On 2 cores (`taskset -c 0,1`, so `nproc` gives 2, clean clone, empty HOME, the other cores idle) the same `.ci/run` passed every check in 5,132 s (86 minutes), with 10,175 s of CPU in its steps: lint 543 s, elab 728 s, formal 384 s, test 5,100 s (the `tb_top` build 1,577 s), mutants 3,519 s and coverage 6 s. That is inside the two-hour limit with about a quarter to spare, and it grows with every test that is added. `make elab` alone needs about 7 GB |
+| `.ci/run` takes 86 minutes on 2 cores | A clean-clone `.ci/run` with an empty HOME on the 8-core machine passed every check in 1,462 s (24 minutes): lint 230 s, elab 368 s, formal 163 s (9 proofs), test 1,410 s (177 tests), mutants 925 s (29 rows, all killed) and coverage 7 s, with 9,114 s of CPU in the steps (test 6,491 s, mutants 2,066 s, elab 274 s, lint 152 s, formal 124 s). Two layouts were still running beside it in its first quarter of an hour. `make test` now shares the cores between testbench builds and tests: a test takes a slot only once its testbench is built, the unit testbenches are built beside `tb_top` in the order of the time of their tests, and the top-level tests start as soon as `tb_top` is built (488 s, 1,081 s of CPU, from an empty compiler cache). A mutant row runs its unit tests first and builds a testbench only when its next test needs it. Every build, test, mutant row and CI step reports its CPU seconds (`build/test/logs/cpu.txt`, `build/mutants/cpu.txt` and the step lines of `.ci/run`), and `dv/tests/durations.txt` holds the CPU seconds of that run. On 2 cores (`taskset -c 0,1`, so `nproc` gives 2, clean clone, empty HOME, with gate-level builds pinned to the other six cores for its first half hour) the same `.ci/run` passed every check in 5,132 s (86 minutes), with 10,175 s of CPU in its steps: lint 543 s, elab 728 s, formal 384 s, test 5,100 s (the `tb_top` build 1,577 s), mutants 3,519 s and coverage 6 s. That is inside the two-hour limit with about a quarter to spare, and it grows with every test that is added. `make elab` alone needs about 7 GB |
 | The flip-map mask proof of the acceptance has not closed | `make formal` proves the two request stages and the syndrome side of the acceptance at 2 lanes (`acf_accept_stage_one`, `acf_accept_stage_two` and `acf_accept`, see `dv/formal/README.md`). The mask job `acf_accept_masks`, k-induction of depth 1 with Bitwuzla, had not closed after 1350 s on the shared machine (955 s of process time) and is kept in `dv/formal/open_jobs.txt`, so `make formal-open` fails on it. Its planted fault F7 is caught by a bounded run of depth 5. The checker `acf_accept_chk` holds the same properties as concurrent assertions and is bound in every `dec_core_*` test, where they held in all 21 tests. This was the second attempt at closing the acceptance proofs, so the mask job is listed as a miss. `make formal-faults` was run on the four acceptance faults only (F7 to F10, each caught), not over the whole table |
