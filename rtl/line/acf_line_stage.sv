@@ -159,7 +159,8 @@ module acf_line_stage
   // Form multiples of the gap from the live setting
   // The setting changes at least ten cycles before the line stage reaches
   // word 0 of the next frame, so the new multiples are ready there and are
-  // held for the frame from word 0 on.
+  // held for the frame from word 0 on. They load every cycle, because the
+  // setting comes without a valid.
   always_ff @(posedge clk) begin
     for (int i = 0; i < ERR_HITS; i++) begin
       gap_multiple_next[i] <= ERR_POS_W'(ctl_line_err_gap) * ERR_POS_W'(i);
@@ -248,16 +249,28 @@ module acf_line_stage
     end
   end
 
-  // Register the receive word
+  // Register the receive word. The line has no valid, so it loads every cycle.
   always_ff @(posedge clk) begin
     rx_data_q1 <= rx_line_data;
-    rx_history_q1 <= rx_data_q1[LINE_W-1-:LFSR_W];
   end
 
   assign line_align_data = rx_data_q1;
 
   // Drive the line
   logic [LINE_W-1:0] tx_line_q;
+  logic              tx_line_load;
+  logic              tx_line_loaded_q;
+
+  assign tx_line_load = cfg_loopback || (tx_valid_q1 && !tx_srst);
+
+  // Clear the register once when the words stop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_line_loaded_q <= 1'b0;
+    end else begin
+      tx_line_loaded_q <= tx_line_load;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,7 +279,7 @@ module acf_line_stage
       tx_line_q <= rx_data_q1;
     end else if (tx_valid_q1 && !tx_srst) begin
       tx_line_q <= tx_data_q1 ^ err_mask;
-    end else begin
+    end else if (tx_line_loaded_q) begin
       tx_line_q <= '0;
     end
   end
@@ -275,20 +288,31 @@ module acf_line_stage
   // the line is zero from the first cycle of the reset
   assign tx_line_data = tx_line_q & {LINE_W{~tx_srst | cfg_loopback}};
 
+  // Keep the tail of each word while the checker runs
+  always_ff @(posedge clk) begin
+    if (ctl_line_prbs_chk_en) begin
+      rx_history_q1 <= rx_data_q1[LINE_W-1-:LFSR_W];
+    end
+  end
+
   // Predict each received bit from the 28th and 31st before it
   always_ff @(posedge clk) begin
     logic [LINE_W+LFSR_W-1:0] history;
     history = {rx_data_q1, rx_history_q1};
-    for (int j = 0; j < LINE_W; j++) begin
-      prbs_miss_q2[j] <= history[j+LFSR_W] ^ history[j+LFSR_W-LFSR_TAP] ^ history[j];
+    if (prbs_chk_en_q1) begin
+      for (int j = 0; j < LINE_W; j++) begin
+        prbs_miss_q2[j] <= history[j+LFSR_W] ^ history[j+LFSR_W-LFSR_TAP] ^ history[j];
+      end
     end
   end
 
   // Count the mismatches in two steps
   always_ff @(posedge clk) begin
-    for (int chunk = 0; chunk < POP_CHUNKS; chunk++) begin
-      prbs_chunk_q3[chunk] <=
-          POP_CHUNK_CNT_W'($countones(prbs_miss_q2[chunk*POP_CHUNK+:POP_CHUNK]));
+    if (prbs_chk_en_q2) begin
+      for (int chunk = 0; chunk < POP_CHUNKS; chunk++) begin
+        prbs_chunk_q3[chunk] <=
+            POP_CHUNK_CNT_W'($countones(prbs_miss_q2[chunk*POP_CHUNK+:POP_CHUNK]));
+      end
     end
   end
 

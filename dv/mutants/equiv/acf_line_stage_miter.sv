@@ -143,6 +143,7 @@ module acf_line_stage_miter
         && original.prbs_chk_en_q1 == mutant.prbs_chk_en_q1
         && original.prbs_chk_en_q2 == mutant.prbs_chk_en_q2
         && original.prbs_chk_en_q3 == mutant.prbs_chk_en_q3
+        && original.tx_line_loaded_q == mutant.tx_line_loaded_q
         && original.line_ctl_prbs_err == mutant.line_ctl_prbs_err;
     for (int i = 0; i < ERR_HITS; i++) begin
       if (original.gap_multiple_next[i] != mutant.gap_multiple_next[i]
