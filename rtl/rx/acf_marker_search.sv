@@ -54,13 +54,36 @@ module acf_marker_search
     assign candidate[offset] = chunk_hit_count(chunk_hit) >= CHUNK_HITS_W'(CANDIDATE_CHUNKS);
   end
 
+  // Advance stage valids, which restart whenever the search is switched on
+  // Clear them on RX_SRST as well, because a candidate from a word received before or during
+  // the reset must not reach the state machine after the release.
+  logic stage_enable;
+  logic valid_q1;
+  logic valid_q2;
+  logic valid_q3;
+  logic found_q3;
+
+  assign stage_enable = fsm_search_enable & ~rx_srst;
+  assign valid_q1 = stage_enable & line_search_valid_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
+      search_fsm_found_q4 <= 1'b0;
+    end else begin
+      valid_q2 <= valid_q1;
+      valid_q3 <= stage_enable & valid_q2;
+      search_fsm_found_q4 <= stage_enable & valid_q3 & found_q3;
+    end
+  end
+
   // Register candidates and delay the older word, which is also the newer word one stage on
-  logic               valid_q2;
   logic [OFFSETS-1:0] candidate_q2;
   logic [ LINE_W-1:0] older_q2;
 
   always_ff @(posedge clk) begin
-    if (fsm_search_enable) begin
+    if (valid_q1) begin
       candidate_q2 <= candidate;
       older_q2     <= line_search_older_q1;
     end
@@ -88,13 +111,11 @@ module acf_marker_search
     end
   end
 
-  logic                valid_q3;
-  logic                found_q3;
   logic [OFFSET_W-1:0] offset_q3;
   logic [  LINE_W-1:0] older_q3;
 
   always_ff @(posedge clk) begin
-    if (fsm_search_enable) begin
+    if (valid_q2) begin
       found_q3  <= g_level[OFFSET_W].found[0];
       offset_q3 <= g_level[OFFSET_W].g_node.index[0];
       older_q3  <= older_q2;
@@ -109,28 +130,9 @@ module acf_marker_search
   assign marker_bits_q3 = window_q3[offset_q3+:OH_MARKER_W];
 
   always_ff @(posedge clk) begin
-    if (fsm_search_enable) begin
+    if (valid_q3) begin
       search_fsm_offset_q4 <= offset_q3;
       search_fsm_errors_q4 <= chunk_errors(marker_bits_q3);
-    end
-  end
-
-  // Advance stage valids, which restart whenever the search is switched on
-  // Clear them on RX_SRST as well, because a candidate from a word received before or during
-  // the reset must not reach the state machine after the release.
-  logic stage_enable;
-
-  assign stage_enable = fsm_search_enable & ~rx_srst;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q2 <= 1'b0;
-      valid_q3 <= 1'b0;
-      search_fsm_found_q4 <= 1'b0;
-    end else begin
-      valid_q2 <= stage_enable & line_search_valid_q1;
-      valid_q3 <= stage_enable & valid_q2;
-      search_fsm_found_q4 <= stage_enable & valid_q3 & found_q3;
     end
   end
 
