@@ -69,7 +69,7 @@ module acf_pre_fec
       total_q <= '0;
     end else if (frame_start & (run_idle | run_complete)) begin
       total_q <= COUNT_W'(corrected_q2);
-    end else if (~run_idle) begin
+    end else if (~run_idle && corrected_q2 != '0) begin
       total_q <= sum_saturated;
     end
   end
