@@ -79,6 +79,7 @@ module acf_marker_search
   end
 
   // Register candidates and delay the older word, which is also the newer word one stage on
+  // Stage 3 is valid only if stage 2 took the next word, so the newer word is never stale.
   logic [OFFSETS-1:0] candidate_q2;
   logic [ LINE_W-1:0] older_q2;
 
