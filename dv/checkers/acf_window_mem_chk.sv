@@ -167,7 +167,15 @@ module acf_window_mem_chk
       if (sched_core_flush) store_model.delete();
       else
         for (int rank = 0; rank < CS_DEPTH; rank++)
-          if (upd_window_cs_port[rank].valid) store_model.push_back(upd_window_cs_port[rank]);
+          if (upd_window_cs_port[rank].valid) begin
+            a_store_slot :
+            assert (int'(upd_window_cs_port[rank].block_slot)
+                    == int'(upd_window_cs_port[rank].addr) / FM_WORDS_PER_BLOCK)
+            else
+              $error("stored flip of rank %0d names block slot %0d for flip-map address %0d", rank,
+                     upd_window_cs_port[rank].block_slot, upd_window_cs_port[rank].addr);
+            store_model.push_back(upd_window_cs_port[rank]);
+          end
       a_store_depth :
       assert (store_model.size() <= CS_DEPTH)
       else $error("closing store would hold %0d entries", store_model.size());

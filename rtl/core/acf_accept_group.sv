@@ -78,6 +78,7 @@ module acf_accept_group
         end
         flip_class[index].fm_row  = pair[FM_ROW_W-1:0];
         flip_class[index].fm_col  = fm_col(bit_in_pair[CW_POS_W-1:FM_SEG_BIT_W], PAIR_COL[pair]);
+        flip_class[index].fm_slot = block_slot;
         flip_class[index].fm_addr = fm_addr(block_slot, pair[WORD_IDX_W-1:FM_ROW_W]);
         flip_class[index].fm_bit  = bit_in_pair[FM_SEG_BIT_W-1:0];
         flip_class[index].odd_row = pos[0];

@@ -182,6 +182,7 @@ module acf_accept_rank
           cs_cand[rank].valid = 1'b1;
           cs_cand[rank].index = FLIP_IDX_W'(index);
           cs_cand[rank].entry.valid = 1'b1;
+          cs_cand[rank].entry.block_slot = flip[index].fm_slot;
           cs_cand[rank].entry.addr = flip[index].fm_addr;
           cs_cand[rank].entry.row = flip[index].fm_row;
           cs_cand[rank].entry.col = flip[index].fm_col;

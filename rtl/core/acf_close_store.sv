@@ -20,11 +20,76 @@ module acf_close_store
     output logic         [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1
 );
 
+  localparam int unsigned BIT_LOW_W = FM_SEG_BIT_W / 2;
+  localparam int unsigned BIT_HIGH_W = FM_SEG_BIT_W - BIT_LOW_W;
+  localparam int unsigned ROW_LOW_W = CW_IDX_W / 2;
+  localparam int unsigned ROW_HIGH_W = CW_IDX_W - ROW_LOW_W;
+
+  typedef logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] flips_t;
+
+  // The bit decode covers a segment and the XOR tree halves the entries
+  if (FM_SEG_W != (1 << FM_SEG_BIT_W) || CS_DEPTH != (1 << CS_IDX_W)) begin : g_shape_check
+    $error("acf_close_store expects a segment of 2^FM_SEG_BIT_W bits and 2^CS_IDX_W entries");
+  end
+
+  // Decode a bit of a segment from two halves of its index
+  function automatic logic [FM_SEG_W-1:0] bit_decode(input logic [FM_SEG_BIT_W-1:0] index);
+    logic [(1<<BIT_LOW_W)-1:0] low;
+    logic [(1<<BIT_HIGH_W)-1:0] high;
+    logic [FM_SEG_W-1:0] mask;
+    for (int value = 0; value < (1 << BIT_LOW_W); value++) begin
+      low[value] = index[BIT_LOW_W-1:0] == BIT_LOW_W'(value);
+    end
+    for (int value = 0; value < (1 << BIT_HIGH_W); value++) begin
+      high[value] = index[FM_SEG_BIT_W-1:BIT_LOW_W] == BIT_HIGH_W'(value);
+    end
+    for (int position = 0; position < FM_SEG_W; position++) begin
+      logic [FM_SEG_BIT_W-1:0] bits;
+      bits = FM_SEG_BIT_W'(position);
+      mask[position] = high[bits[FM_SEG_BIT_W-1:BIT_LOW_W]] && low[bits[BIT_LOW_W-1:0]];
+    end
+    return mask;
+  endfunction
+
+  // Decode a row of a block from two halves of its index
+  function automatic logic [CW_PER_SET-1:0] row_decode(input logic [CW_IDX_W-1:0] index);
+    logic [(1<<ROW_LOW_W)-1:0] low;
+    logic [(1<<ROW_HIGH_W)-1:0] high;
+    logic [CW_PER_SET-1:0] mask;
+    for (int value = 0; value < (1 << ROW_LOW_W); value++) begin
+      low[value] = index[ROW_LOW_W-1:0] == ROW_LOW_W'(value);
+    end
+    for (int value = 0; value < (1 << ROW_HIGH_W); value++) begin
+      high[value] = index[CW_IDX_W-1:ROW_LOW_W] == ROW_HIGH_W'(value);
+    end
+    for (int row = 0; row < CW_PER_SET; row++) begin
+      logic [CW_IDX_W-1:0] bits;
+      bits = CW_IDX_W'(row);
+      mask[row] = high[bits[CW_IDX_W-1:ROW_LOW_W]] && low[bits[ROW_LOW_W-1:0]];
+    end
+    return mask;
+  endfunction
+
+  // XOR the bits of all entries in a balanced tree
+  function automatic flips_t xor_entries(input flips_t [CS_DEPTH-1:0] terms);
+    flips_t [CS_DEPTH-1:0] level;
+    level = terms;
+    for (int width = CS_DEPTH / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        level[index] = level[2*index] ^ level[2*index+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   cs_port_t [CS_DEPTH-1:0] entry_q;
   logic [CS_DEPTH-1:0][CS_COUNT_W-1:0] free_below;
   logic [CS_DEPTH-1:0][PAIR_SLOTS-1:0] hit;
   out_pair_t [PAIR_SLOTS-1:0] read_pair;
-  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] flips;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COL_W-1:0] segment_col;
+  logic [CS_DEPTH-1:0][FM_SEG_W-1:0] bit_mask;
+  flips_t [CS_DEPTH-1:0] entry_flips;
+  flips_t flips;
   logic snapshot_q;
   logic [SET_SEL_W-1:0] closing_slot_q;
   logic [CW_PER_SET-1:0] rows;
@@ -55,34 +120,43 @@ module acf_close_store
     end
   end
 
-  // Place the bits of the matching entries in their segments
+  // Find the bank column of every segment read
   always_comb begin
-    flips = '0;
+    for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
+      for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
+        segment_col[slot][segment] = fm_col(FM_COL_W'(segment), read_pair[slot].rotate);
+      end
+    end
+  end
+
+  // Mask each entry's bit into the segment of its column
+  always_comb begin
     for (int entry = 0; entry < CS_DEPTH; entry++) begin
+      bit_mask[entry] = bit_decode(entry_q[entry].bit_index);
       for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
         for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
-          if (hit[entry][slot] && fm_col(
-                  FM_COL_W'(segment), read_pair[slot].rotate
-              ) == entry_q[entry].col) begin
-            flips[slot][segment][entry_q[entry].bit_index] =
-                !flips[slot][segment][entry_q[entry].bit_index];
-          end
+          entry_flips[entry][slot][segment] = bit_mask[entry] & {FM_SEG_W{
+              hit[entry][slot] && segment_col[slot][segment] == entry_q[entry].col
+          }};
         end
       end
     end
   end
 
+  assign flips = xor_entries(entry_flips);
+
   always_ff @(posedge clk) begin
-    store_flips_q1 <= flips;
+    if (store_read.valid) begin
+      store_flips_q1 <= flips;
+    end
   end
 
   // Mark the rows of the closing block that hold stored flips, before any of them is read
   always_comb begin
     rows = '0;
     for (int entry = 0; entry < CS_DEPTH; entry++) begin
-      if (entry_q[entry].valid
-          && int'(entry_q[entry].addr) / FM_WORDS_PER_BLOCK == int'(closing_slot_q)) begin
-        rows[entry_q[entry].block_row] = 1'b1;
+      if (entry_q[entry].valid && entry_q[entry].block_slot == closing_slot_q) begin
+        rows = rows | row_decode(entry_q[entry].block_row);
       end
     end
   end

@@ -151,6 +151,7 @@ package acf_core_pkg;
   // Closing flip written into the closing store
   typedef struct packed {
     logic                    valid;
+    logic [SET_SEL_W-1:0]    block_slot;
     logic [FM_ADDR_W-1:0]    addr;
     logic [FM_ROW_W-1:0]     row;
     logic [FM_COL_W-1:0]     col;

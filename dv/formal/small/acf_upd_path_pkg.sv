@@ -48,6 +48,7 @@ package acf_upd_path_pkg;
     logic [SET_BANK_WORD_W-1:0] syn_word;
     logic [FM_ROW_W-1:0]        fm_row;
     logic [FM_COL_W-1:0]        fm_col;
+    logic [SET_SEL_W-1:0]       fm_slot;
     logic [FM_ADDR_W-1:0]       fm_addr;
     logic [FM_SEG_BIT_W-1:0]    fm_bit;
     logic                       odd_row;
