@@ -29,19 +29,27 @@ module acf_ram_sp #(
     localparam int unsigned TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROW_SEL_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
     localparam int unsigned PAD_WIDTH = TILE_COLS * TILE_WIDTH;
+    localparam int unsigned PAD_ADDR_W = ADDR_W + TILE_ADDR_W;
 
     logic [PAD_WIDTH-1:0] tile_wdata;
     logic [TILE_ROWS-1:0][PAD_WIDTH-1:0] tile_rdata;
     logic [ROW_SEL_W-1:0] row_sel;
     logic [ROW_SEL_W-1:0] row_sel_q1;
+    logic [PAD_ADDR_W-1:0] pad_addr;
     logic [TILE_ADDR_W-1:0] tile_addr;
+
+    // The tile word is the low address bits
+    if (TILE_DEPTH != (1 << TILE_ADDR_W)) begin : g_tile_check
+      $error("acf_ram_sp expects a tile depth of 2^TILE_ADDR_W words");
+    end
 
     // Split the address into tile row and word
     always_comb begin
       tile_wdata = '0;
       tile_wdata[WIDTH-1:0] = ram_wdata;
-      tile_addr = TILE_ADDR_W'(ram_addr % TILE_DEPTH);
-      row_sel = ROW_SEL_W'(ram_addr / TILE_DEPTH);
+      pad_addr = PAD_ADDR_W'(ram_addr);
+      tile_addr = pad_addr[TILE_ADDR_W-1:0];
+      row_sel = ROW_SEL_W'(pad_addr[PAD_ADDR_W-1:TILE_ADDR_W]);
     end
 
     // Remember which tile row answers the read
