@@ -95,7 +95,7 @@ module acf_out_merge
     end
   end
 
-  // Pipeline control
+  // Pipeline control, loaded every cycle because it carries the stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_q <= '0;
@@ -124,8 +124,10 @@ module acf_out_merge
     if (meta_q[1].valid && meta_q[1].dl_read) begin
       odd_hold_q <= delay_read_data[DL_ENTRY_W-1:LINE_W];
     end
-    raw_q2   <= raw;
-    flips_q2 <= flips;
+    if (meta_q[1].valid) begin
+      raw_q2   <= raw;
+      flips_q2 <= flips;
+    end
   end
 
   // Correct the data and count the corrected bits per chunk
@@ -141,33 +143,37 @@ module acf_out_merge
   end
 
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
-      data_q3[slot] <= meta_q[2].bypass ? raw_q2[slot] : raw_q2[slot] ^ flips_q2[slot];
-      for (int chunk = 0; chunk < CHUNKS_PER_PAIR; chunk++) begin
-        ones_chunk_q3[slot*CHUNKS_PER_PAIR+chunk] <= chunk_ones(
-            ones_bits[slot][chunk*POP_CHUNK_W+:POP_CHUNK_W]
-        );
-        zeros_chunk_q3[slot*CHUNKS_PER_PAIR+chunk] <= chunk_ones(
-            zeros_bits[slot][chunk*POP_CHUNK_W+:POP_CHUNK_W]
-        );
+    if (meta_q[2].valid) begin
+      for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
+        data_q3[slot] <= meta_q[2].bypass ? raw_q2[slot] : raw_q2[slot] ^ flips_q2[slot];
+        for (int chunk = 0; chunk < CHUNKS_PER_PAIR; chunk++) begin
+          ones_chunk_q3[slot*CHUNKS_PER_PAIR+chunk] <= chunk_ones(
+              ones_bits[slot][chunk*POP_CHUNK_W+:POP_CHUNK_W]
+          );
+          zeros_chunk_q3[slot*CHUNKS_PER_PAIR+chunk] <= chunk_ones(
+              zeros_bits[slot][chunk*POP_CHUNK_W+:POP_CHUNK_W]
+          );
+        end
       end
     end
   end
 
   // Add the chunk counts in two steps
   always_ff @(posedge clk) begin
-    data_q4 <= data_q3;
-    for (int group = 0; group < POP_GROUPS; group++) begin
-      logic [POP_GROUP_COUNT_W-1:0] ones_sum;
-      logic [POP_GROUP_COUNT_W-1:0] zeros_sum;
-      ones_sum  = '0;
-      zeros_sum = '0;
-      for (int chunk = 0; chunk < POP_GROUP; chunk++) begin
-        ones_sum  = ones_sum + POP_GROUP_COUNT_W'(ones_chunk_q3[group*POP_GROUP+chunk]);
-        zeros_sum = zeros_sum + POP_GROUP_COUNT_W'(zeros_chunk_q3[group*POP_GROUP+chunk]);
+    if (meta_q[3].valid) begin
+      data_q4 <= data_q3;
+      for (int group = 0; group < POP_GROUPS; group++) begin
+        logic [POP_GROUP_COUNT_W-1:0] ones_sum;
+        logic [POP_GROUP_COUNT_W-1:0] zeros_sum;
+        ones_sum  = '0;
+        zeros_sum = '0;
+        for (int chunk = 0; chunk < POP_GROUP; chunk++) begin
+          ones_sum  = ones_sum + POP_GROUP_COUNT_W'(ones_chunk_q3[group*POP_GROUP+chunk]);
+          zeros_sum = zeros_sum + POP_GROUP_COUNT_W'(zeros_chunk_q3[group*POP_GROUP+chunk]);
+        end
+        ones_group_q4[group]  <= ones_sum;
+        zeros_group_q4[group] <= zeros_sum;
       end
-      ones_group_q4[group]  <= ones_sum;
-      zeros_group_q4[group] <= zeros_sum;
     end
   end
 
@@ -180,9 +186,11 @@ module acf_out_merge
       ones_sum  = ones_sum + CORR_COUNT_W'(ones_group_q4[group]);
       zeros_sum = zeros_sum + CORR_COUNT_W'(zeros_group_q4[group]);
     end
-    data_q5        <= data_q4;
-    ones_total_q5  <= ones_sum;
-    zeros_total_q5 <= zeros_sum;
+    if (meta_q[4].valid) begin
+      data_q5        <= data_q4;
+      ones_total_q5  <= ones_sum;
+      zeros_total_q5 <= zeros_sum;
+    end
   end
 
   // Look up the block's flag and count with the last row pairs
@@ -213,18 +221,20 @@ module acf_out_merge
       window_deframer_word.sof <= meta_q[STAGES].valid && meta_q[STAGES].pair == '0;
       window_deframer_word.word <= meta_q[STAGES].pair;
       window_deframer_word.uncorr <= table_read_info.flag;
-      window_deframer_word.data <= data_q5[0];
       window_deframer_next_word.valid <= meta_q[STAGES].valid && meta_q[STAGES].second;
       window_deframer_next_word.sof <= 1'b0;
       window_deframer_next_word.word <= meta_q[STAGES].pair + 1'b1;
       window_deframer_next_word.uncorr <= table_read_info.flag;
-      window_deframer_next_word.data <= data_q5[1];
       window_ctl_corr_ones <= meta_q[STAGES].valid ? ones_total_q5 : '0;
       window_ctl_corr_zeros <= meta_q[STAGES].valid ? zeros_total_q5 : '0;
       window_ctl_adjusting <= meta_q[STAGES].valid ? meta_q[STAGES].adjusting : started_q;
       core_ctl_uncorr_valid <= meta_q[STAGES].valid && meta_q[STAGES].pair == WORD_IDX_W'(LAST_PAIR);
       core_ctl_uncorr_count <= table_read_info.count;
-      if (meta_q[STAGES].valid) started_q <= 1'b1;
+      if (meta_q[STAGES].valid) begin
+        window_deframer_word.data      <= data_q5[0];
+        window_deframer_next_word.data <= data_q5[1];
+        started_q                      <= 1'b1;
+      end
     end
   end
 
