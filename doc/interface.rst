@@ -394,9 +394,11 @@ cycles later. The transmit path keeps running behind it, so its FIFOs drain
 and count underruns as before. Client loopback drives ``m_client`` from the
 transmit slot stream, each slot's word with its channel as ``tdest`` and
 ``tuser`` low, one cycle after the word leaves its FIFO, so slot j of
-transmit frame f is on ``m_client`` in cycle T(f) + k(j) - L_TX + 1. The
-decoded receive output is then not sent, while ``m_gcc``, the counters and
-STATUS still follow the line receiver.
+transmit frame f is on ``m_client`` in cycle T(f) + k(j) - L_TX + 1. A fill
+word is looped like a client word, and ``m_client_tvalid`` is low in every
+looped cycle that follows no slot exit. The decoded receive output is then
+not sent, while ``m_gcc``, the counters and STATUS still follow the line
+receiver.
 
 Receive path
 ============
@@ -933,13 +935,17 @@ loaded there takes effect as the table gives.
    * - Field
      - Takes effect
    * - W
-     - At the next epoch start of the decoder (section Receive path)
+     - At the first epoch start of the decoder after cycle B (section Receive
+       path). A boundary in the cycle of an epoch start is too late for that
+       epoch, and the epoch that follows adopts the value
    * - FEC_BYPASS
      - From frame f + 1, the next frame whose row pair 0 the decoder reads,
        both for the output and for STATUS.MODE_MISMATCH
    * - CLIENT_LOOPBACK
      - On ``m_client`` from cycle B + 2, which follows the last slot of
-       frame f - 1
+       frame f - 1. Every cycle from B + 2 on carries the looped slot stream
+       or the decoded output by the new value, so each output frame is looped
+       or decoded as a whole
    * - PRBS_CHK_EN
      - For the words on ``rx_line_data`` from cycle B + 1
    * - T, N_LOCK, N_LOSS

@@ -13,6 +13,7 @@ package acf_tb_top_tests_pkg;
   import acf_tb_gcl_pkg::*;
   import acf_tb_mon_pkg::*;
   import acf_tb_reset_pkg::*;
+  import acf_tb_sweep_pkg::*;
 
   // Keep the tests in a class, because Verilator inlines module tasks into one
   // coroutine of the initial block, which the C++ compiler takes over 20 minutes on
@@ -37,6 +38,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_corner_tests.svh"
 `include "tb_top_reset_tests.svh"
 `include "tb_top_bound_tests.svh"
+`include "tb_top_sweep_tests.svh"
 
     function new(virtual acf_tb_if vif);
       this.vif = vif;
@@ -80,6 +82,7 @@ package acf_tb_top_tests_pkg;
         bit found;
         run_e2e_test(test_name, found);
         if (!found) run_bound_test(test_name, found);
+        if (!found) run_sweep_test(test_name, found);
         if (!found) run_rx_test(test_name);
       end else begin
         run_tx_test(test_name);
