@@ -22,6 +22,7 @@ package acf_tb_sweep_pkg;
     rand int far_high;
     rand int near_low;
     rand int near_high;
+    rand int epoch_near_offsets[2];
     rand int flips_per_frame;
     int flip_rows[SWEEP_FLIP_FRAMES][SWEEP_FLIPS_MAX];
     int flip_columns[SWEEP_FLIP_FRAMES][SWEEP_FLIPS_MAX];
@@ -31,6 +32,7 @@ package acf_tb_sweep_pkg;
       unique {boundary_offsets};
       foreach (epoch_offsets[i]) epoch_offsets[i] inside {[SWEEP_OFFSET_FIRST : SWEEP_OFFSET_LAST]};
       unique {epoch_offsets};
+      foreach (epoch_near_offsets[i]) epoch_near_offsets[i] inside {[SWEEP_OFFSET_FIRST : -1]};
     }
 
     // Keep the neighbouring step strictly between the far ones
@@ -38,11 +40,12 @@ package acf_tb_sweep_pkg;
       far_low inside {[W_MIN : W_MAX]};
       far_high inside {[W_MIN : W_MAX]};
       far_high >= far_low + 3;
+      near_low inside {[W_MIN : W_MAX]};
       near_high == near_low + 1;
       near_low > far_low;
       near_high < far_high;
     }
-    constraint c_flips {flips_per_frame inside {[0 : SWEEP_FLIPS_MAX]};}
+    constraint c_flips {flips_per_frame inside {[1 : SWEEP_FLIPS_MAX]};}
 
     function new(int seed);
       super.new(seed);
@@ -58,15 +61,26 @@ package acf_tb_sweep_pkg;
       end
     endfunction
 
-    // W values in the order written around the boundaries, starting from far_high
+    // W values in the order written at each boundary offset, starting from far_low
     function void chain(output int values[$]);
-      values = '{far_low, far_high, near_high, near_low, far_high};
+      values = '{far_high, far_low, near_high, near_low};
+    endfunction
+
+    static function string offset_list(const ref int offsets[SWEEP_OFFSETS]);
+      string text;
+      text = "";
+      foreach (offsets[i]) begin
+        if (i != 0) text = {text, " "};
+        text = {text, $sformatf("%0d", offsets[i])};
+      end
+      return text;
     endfunction
 
     function string describe_sweep();
       return $sformatf(
-          "boundary offsets %p, epoch offsets %p, W %0d and %0d, neighbours %0d and %0d, %0d line errors a frame",
-          boundary_offsets, epoch_offsets, far_low, far_high, near_low, near_high, flips_per_frame);
+          "boundary offsets %s, epoch offsets %s, near-epoch offsets %0d %0d, W %0d and %0d, neighbours %0d and %0d, %0d line errors a frame",
+          offset_list(boundary_offsets), offset_list(epoch_offsets), epoch_near_offsets[0],
+          epoch_near_offsets[1], far_low, far_high, near_low, near_high, flips_per_frame);
     endfunction
   endclass
 

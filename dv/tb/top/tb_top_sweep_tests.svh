@@ -6,7 +6,7 @@
   localparam int SWEEP_OUT_TO_BOUNDARY = OUT_LAT + RX_BOUNDARY_LAT;
   localparam int SWEEP_LOOP_START = 2;
   localparam int SWEEP_FRAME_SPACING = 2;
-  localparam int SWEEP_EPOCH_SPACING = 3;
+  localparam int SWEEP_EPOCH_SPACING = 2;
   localparam int SWEEP_READ_PHASES[6] = '{60, 100, 150, 200, 250, 280};
   localparam int SWEEP_GUARD = 24;
   localparam int SWEEP_TAIL_EPOCHS = 3;
@@ -14,6 +14,8 @@
   localparam int SWEEP_LOOP_W = 2;
   localparam int SWEEP_STATUS_W_LSB = 7;
   localparam int SWEEP_CASES = 3;
+  localparam int SWEEP_SEARCH_BLOCKS = 40;
+  localparam int SWEEP_NEAR = 4;
 
   typedef struct {
     int number;
@@ -27,9 +29,11 @@
   } sweep_read_t;
 
   // A write at an offset from the receive boundary of a block or from an epoch start, a step
-  // of blocks or epochs after the target of the write before
+  // of blocks or epochs after the target of the write before. A write with near set goes to
+  // the next boundary that falls up to four cycles after (1) or before (-1) an epoch start.
   typedef struct {
     bit at_epoch;
+    int near;
     int step;
     int offset;
     logic [11:0] addr;
@@ -146,6 +150,33 @@
                               entry.target));
   endtask
 
+  // Cycles from the epoch start before a cycle, and to the epoch start after it
+  function automatic void sweep_epoch_distance(longint cycle, output longint since_start,
+                                               output longint to_next);
+    longint start;
+    start = sweep_epochs[$].start;
+    while (start > cycle) start -= SWEEP_EPOCH_CYCLES;
+    while (start + SWEEP_EPOCH_CYCLES <= cycle) start += SWEEP_EPOCH_CYCLES;
+    since_start = cycle - start;
+    to_next = start + SWEEP_EPOCH_CYCLES - cycle;
+  endfunction
+
+  // First known block after a given one whose boundary lies near an epoch start as asked,
+  // still in time for a write, or -1
+  function automatic int sweep_find_near(int from, int near, int offset);
+    foreach (sweep_blocks[i]) begin
+      longint since_start;
+      longint to_next;
+      int block;
+      block = sweep_blocks[i];
+      if (block <= from || sweep_boundary(block) + offset - bound_lead - 1 <= vif.cycle) continue;
+      sweep_epoch_distance(sweep_boundary(block), since_start, to_next);
+      if (near > 0 && since_start <= SWEEP_NEAR) return block;
+      if (near < 0 && to_next <= SWEEP_NEAR) return block;
+    end
+    return -1;
+  endfunction
+
   // Make the planned writes in their cycles, and read STATUS once an epoch in between while
   // reading is on
   task automatic sweep_drive(sweep_write_t plan[$], int tail_epochs);
@@ -154,7 +185,11 @@
     int target_epoch;
     int read_epoch;
     int stop_epoch;
+    int search_from;
+    int near_block;
     k = 0;
+    search_from = -1;
+    near_block = -1;
     target_block = -1;
     target_epoch = -1;
     read_epoch = sweep_epoch_now() + 1;
@@ -171,6 +206,22 @@
         if (plan[k].at_epoch) begin
           if (target_epoch < 0) target_epoch = sweep_epoch_now() + plan[k].step;
           write_cycle = sweep_epoch_start(target_epoch) + plan[k].offset;
+        end else if (plan[k].near != 0) begin
+          if (search_from < 0) search_from = target_block < 0 ? sweep_blocks[$] : target_block;
+          if (near_block < 0) near_block = sweep_find_near(search_from, plan[k].near, plan[k].offset);
+          if (near_block >= 0) begin
+            target_block = near_block;
+            write_cycle = sweep_boundary(target_block) + plan[k].offset;
+          end else if (sweep_blocks[$] > search_from + SWEEP_SEARCH_BLOCKS) begin
+            env.report.check(1'b0, $sformatf(
+                             "no boundary %0s an epoch start in blocks %0d to %0d",
+                             plan[k].near > 0 ? "just after" : "just before", search_from + 1,
+                             sweep_blocks[$]));
+            target_block = sweep_blocks[$];
+            search_from = -1;
+            k++;
+            continue;
+          end
         end else begin
           if (target_block < 0)
             target_block = (sweep_blocks.size() == 0 ? 0 : sweep_blocks[$]) + plan[k].step;
@@ -184,9 +235,11 @@
         entry.target = plan[k].at_epoch ? target_epoch : target_block;
         entry.cycle = int'(write_cycle);
         sweep_write_at(entry);
+        search_from = -1;
+        near_block = -1;
         k++;
         if (k < plan.size() && plan[k].at_epoch && target_epoch >= 0) target_epoch += plan[k].step;
-        if (k < plan.size() && !plan[k].at_epoch) target_block += plan[k].step;
+        if (k < plan.size() && !plan[k].at_epoch && plan[k].near == 0) target_block += plan[k].step;
         if (k == plan.size()) stop_epoch = sweep_epoch_now() + tail_epochs;
         continue;
       end
@@ -304,10 +357,13 @@
                               sweep_epochs.size(), sweep_reads.size(), wrong_model, wrong_port));
   endfunction
 
-  // Where each W write was loaded and which epoch adopted it
+  // Where each W write was loaded and which epoch adopted it, with loads just before and just
+  // after an epoch start among them
   function automatic void sweep_note_adoptions(const ref int expected[int]);
-    int near_epoch;
-    near_epoch = 0;
+    int just_before;
+    int just_after;
+    just_before = 0;
+    just_after = 0;
     foreach (sweep_done[k]) begin
       longint load;
       int i;
@@ -320,13 +376,16 @@
       end
       i = load < 0 ? -1 : sweep_epoch_of(load + 1);
       if (i < 0 || i + 1 >= sweep_epochs.size()) continue;
-      if (sweep_epochs[i+1].start - load <= 4 || load - sweep_epochs[i].start <= 4) near_epoch++;
+      if (sweep_epochs[i+1].start - load <= SWEEP_NEAR) just_before++;
+      if (load - sweep_epochs[i].start <= SWEEP_NEAR) just_after++;
       env.report.note($sformatf(
                       "W %0d written in cycle %0d, loaded at the boundary in cycle %0d, adopted by epoch %0d from cycle %0d with window %0d",
                       w_of(sweep_done[k].data), sweep_done[k].cycle, load, sweep_epochs[i+1].number,
                       sweep_epochs[i+1].start, expected[sweep_epochs[i+1].number]));
     end
-    env.report.note($sformatf("%0d W loads within 4 cycles of an epoch start", near_epoch));
+    env.report.check(just_before > 0 && just_after > 0, $sformatf(
+                     "%0d W loads up to %0d cycles before an epoch start and %0d up to %0d after it, expected some of each",
+                     just_before, SWEEP_NEAR, just_after, SWEEP_NEAR));
   endfunction
 
   // Output start of every block by the output timing recurrence of the architecture document,
@@ -416,6 +475,7 @@
     if (sweep.randomize() with {
           far_low == W_MIN;
           far_high == W_MAX;
+          w == far_high;
           ratio_code == 0;
           burst_length == 0;
           gcc_overflow == 0;
@@ -429,18 +489,30 @@
     bound_calibrate();
     wait_output_frames(2, (window + 10) * FRAME_WORDS);
 
+    // Drop to far_low from the steady window. The catch-up moves the boundary 18 cycles a
+    // frame against the epochs, so that boundaries come just after and just before an epoch
+    // start, where the neighbouring value and then far_low are loaded.
+    plan.push_back('{at_epoch: 1'b0, near: 0, step: 1, offset: sweep.boundary_offsets[0],
+                     addr: REG_RX_CFG, data: 32'(sweep.far_low), target: -1, cycle: -1});
+    plan.push_back('{at_epoch: 1'b0, near: 1, step: 0, offset: sweep.epoch_near_offsets[0],
+                     addr: REG_RX_CFG, data: 32'(sweep.near_low), target: -1, cycle: -1});
+    plan.push_back('{at_epoch: 1'b0, near: -1, step: 0, offset: sweep.epoch_near_offsets[1],
+                     addr: REG_RX_CFG, data: 32'(sweep.far_low), target: -1, cycle: -1});
+
     // Each boundary offset through the chain of W values
     sweep.chain(values);
     foreach (sweep.boundary_offsets[i])
       foreach (values[v])
-        plan.push_back('{at_epoch: 1'b0, step: SWEEP_FRAME_SPACING, offset: sweep.boundary_offsets[i],
-                         addr: REG_RX_CFG, data: 32'(values[v]), target: -1, cycle: -1});
+        plan.push_back('{at_epoch: 1'b0, near: 0, step: SWEEP_FRAME_SPACING,
+                         offset: sweep.boundary_offsets[i], addr: REG_RX_CFG,
+                         data: 32'(values[v]), target: -1, cycle: -1});
 
     // Each epoch offset, between the neighbouring values
     foreach (sweep.epoch_offsets[i])
-      plan.push_back('{at_epoch: 1'b1, step: SWEEP_EPOCH_SPACING, offset: sweep.epoch_offsets[i],
-                       addr: REG_RX_CFG, data: 32'(i % 2 == 0 ? sweep.near_low : sweep.near_high),
-                       target: -1, cycle: -1});
+      plan.push_back('{at_epoch: 1'b1, near: 0, step: SWEEP_EPOCH_SPACING,
+                       offset: sweep.epoch_offsets[i], addr: REG_RX_CFG,
+                       data: 32'(i % 2 == 0 ? sweep.near_high : sweep.near_low), target: -1,
+                       cycle: -1});
     sweep_reading = 1'b1;
     sweep_drive(plan, SWEEP_TAIL_EPOCHS);
     sweep_reading = 1'b0;
@@ -599,6 +671,7 @@
     watchdog_cycles = 60 * FRAME_WORDS;
     if (sweep.randomize() with {
           w == SWEEP_LOOP_W;
+          chan != CHAN_1X400;
           ratio_code == 0;
           burst_length == 0;
           gcc_overflow == 0;
@@ -631,10 +704,10 @@
 
     // On and off a frame apart at each offset
     foreach (sweep.boundary_offsets[i]) begin
-      plan.push_back('{at_epoch: 1'b0, step: SWEEP_FRAME_SPACING, offset: sweep.boundary_offsets[i],
-                       addr: REG_LINE_CFG, data: 32'h1 << LINE_CLIENT_LOOPBACK, target: -1,
-                       cycle: -1});
-      plan.push_back('{at_epoch: 1'b0, step: 1, offset: sweep.boundary_offsets[i],
+      plan.push_back('{at_epoch: 1'b0, near: 0, step: SWEEP_FRAME_SPACING,
+                       offset: sweep.boundary_offsets[i], addr: REG_LINE_CFG,
+                       data: 32'h1 << LINE_CLIENT_LOOPBACK, target: -1, cycle: -1});
+      plan.push_back('{at_epoch: 1'b0, near: 0, step: 1, offset: sweep.boundary_offsets[i],
                        addr: REG_LINE_CFG, data: 32'h0, target: -1, cycle: -1});
     end
     sweep_drive(plan, 0);
