@@ -371,10 +371,8 @@ the frame timing goes on underneath it.
 The PRBS checker looks at ``rx_line_data`` as it arrives, without alignment.
 For each received bit r(n) it predicts r(n - 28) XOR r(n - 31) and counts a
 mismatch as one error. A single line error therefore counts three times once
-the checker has seen 31 bits. The errors of the word on ``rx_line_data`` in
-cycle n are in PRBS_ERR from cycle n + 5. The checker counts the words that
-arrive while the PRBS_CHK_EN value in use is one, as section Shadow copies
-gives.
+the checker has seen 31 bits. The checker counts the words that arrive while
+the PRBS_CHK_EN value in use is one, as section Shadow copies gives.
 
 The line stage takes its transmit settings (PRBS_GEN_EN, LINE_LOOPBACK,
 ERR_RATIO_EN, ERR_GAP, ERR_BURST_EN and ERR_BURST) when it sends word 0 of a
@@ -486,7 +484,7 @@ unmarked. The count goes to UNCORR and to BEI when the frame finishes output,
 and RX_FRAMES counts the frame at the same time. A frame cut short by loss of
 frame or RX_SRST is not counted. The BEI field of a received frame is taken
 when its row pair 0 is output. BEI_ACC adds it and IRQ_STATUS bit 8 is set
-for a nonzero value in that cycle, also for a frame that is cut short later.
+for a nonzero value, also for a frame that is cut short later.
 With receive FEC bypass the receiver still decodes and counts, and it outputs
 the received data uncorrected.
 
@@ -952,10 +950,14 @@ STATUS.LOF is set on entry into loss of frame and cleared when the aligner
 reaches sync or by RX_SRST. STATUS.MODE_MISMATCH is set by a mismatching frame
 and cleared at the receive boundary of the next frame, when the receiver is
 out of frame, or by RX_SRST. PRE_FEC sums the corrected ones and zeros of the
-output frames in runs of 64, from the first output frame after lock. Each
-completed run replaces the value at the receive boundary of the next frame.
-A run cut short by loss of frame or a receive reset is dropped, and PRE_FEC
-keeps the last completed run. PRE_FEC is not cleared by a read.
+output frames in runs of 64, from the first output frame after lock. A run is
+complete at the receive boundary of the frame after its 64th frame, and it
+replaces the value there. A run cut short by loss of frame or a receive reset
+is dropped, and PRE_FEC keeps the last completed run. This includes a run
+whose 64 frames have all been output when loss of frame is declared or RX_SRST
+is set before that boundary, for example while the output pauses after an
+increase of W. The next run starts with the first output frame after the next
+lock. PRE_FEC is not cleared by a read.
 
 Counters are 32 bits, start at zero and saturate at 0xFFFF_FFFF, where they
 stay until read. RC means that a read returns the value and clears the
@@ -994,6 +996,89 @@ A status bit is set by its event and cleared by writing one to it. ``irq`` is
 high in exactly the cycles in which IRQ_STATUS AND IRQ_MASK, as a read in that
 cycle returns them, is nonzero. A status or mask change is therefore seen on
 ``irq`` from the cycle after the event or write.
+
+Counter and interrupt timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every counter and interrupt status bit shows its event a fixed number of
+cycles after it. The timing table gives the first cycle in which a read shows
+the event, as the read whose access phase falls in that cycle returns it. A
+read in an earlier cycle returns the value before the event. The receive
+events are placed at the ports by the following cycles.
+
+.. list-table:: Receive event cycles
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Meaning
+   * - L(m)
+     - ``rx_line_data`` carries the first bit of the marker of line frame m
+   * - D(f, k)
+     - Row pair k of output frame f leaves the decoder. D(f, 0) is B(f) - 2,
+       where B(f) is the receive boundary of the frame (section Shadow
+       copies), and a client word whose last bit is in row pair k is on
+       ``m_client`` in D(f, k) + 4. In steady state D(f, k) = D(f, 0) + k, and
+       D(f, k) is 320 W + 54 cycles after ``rx_line_data`` carries the first
+       bit of the row pair. Pauses and catch-up follow the architecture
+       document, section Output timing
+   * - A
+     - Acceptance cycle of issue cycle c (0..39) of slot j in the epoch of line
+       frame m, L(m) + 53 j + c + 8 (architecture document, section Epochs
+       and slots)
+
+.. list-table:: Counter and interrupt timing
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Register or IRQ_STATUS bit
+     - Event
+     - First read that shows it
+   * - CORR_ONES, CORR_ZEROS
+     - Row pair k of frame f leaves the decoder with its corrected bits
+     - D(f, k) + 1
+   * - UNCORR, RX_FRAMES, bit 0
+     - Frame f finishes output, bit 0 only for a frame with an
+       uncorrectable codeword
+     - D(f, 319) + 1
+   * - DEFERRED, bit 1
+     - Acceptance cycle A with a deferred lane
+     - A + 2
+   * - UNDERRUN0..3, bit 2
+     - A fill word for slot j of transmit frame f, which leaves its FIFO in
+       T(f) + k(j) - L_TX (section Transmit path)
+     - T(f) + k(j) - L_TX + 2
+   * - TX_DROP0..3, bit 3
+     - A word for an inactive channel accepted on ``s_client`` in cycle a,
+       or a word flushed when slot 0 of frame f leaves its FIFO
+     - a + 2, or T(f) + k(0) - L_TX + 2
+   * - GCC_DROP, bit 4
+     - Byte n of frame f finds the receive GCC FIFO full when it is written
+       (section Receive path)
+     - D(f, 1) + 3 + n
+   * - LOF_EVENTS, bit 5
+     - Loss of frame declared at the marker of line frame m
+     - L(m) + 6
+   * - Bit 6
+     - STATUS.LOMF rises at the third frame f in a row with a wrong frame
+       counter
+     - B(f) + 3
+   * - Bit 7
+     - STATUS.RX_BDI rises at frame f
+     - B(f) + 3
+   * - BEI_ACC, bit 8
+     - Frame f carries a nonzero BEI
+     - B(f) + 3
+   * - Bit 9
+     - Frame f carries a FEC_BYPASS flag other than the one in use
+     - B(f) + 3
+   * - PRBS_ERR, bit 10
+     - The PRBS checker counts errors in the word on ``rx_line_data`` in
+       cycle n
+     - n + 5
+
+The counts of one event show in one cycle, so a read never sees part of a
+row pair's corrected bits or of a frame's BEI.
 
 Requests that meet
 ------------------
