@@ -37,6 +37,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_corner_tests.svh"
 `include "tb_top_reset_tests.svh"
 `include "tb_top_bound_tests.svh"
+`include "tb_top_pre_fec_tests.svh"
 
     function new(virtual acf_tb_if vif);
       this.vif = vif;
@@ -80,6 +81,7 @@ package acf_tb_top_tests_pkg;
         bit found;
         run_e2e_test(test_name, found);
         if (!found) run_bound_test(test_name, found);
+        if (!found) run_pre_fec_test(test_name, found);
         if (!found) run_rx_test(test_name);
       end else begin
         run_tx_test(test_name);
