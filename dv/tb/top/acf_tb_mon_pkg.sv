@@ -41,10 +41,30 @@ package acf_tb_mon_pkg;
   };
   localparam logic [31:0] MON_COUNTER_MAX = 32'hFFFF_FFFF;
 
-  // Model to counter delays searched, wide enough for counts taken at a frame end
-  localparam int MON_DELAY_LOW = -FRAME_WORDS - 16;
-  localparam int MON_DELAY_HIGH = 48;
-  localparam int MON_EVENT_LAG_HIGH = 3;
+  // Cycles from the event of each counter to the first read that shows it, as the
+  // interface specification gives them (section Counter and interrupt timing)
+  localparam int SHOW_CORR = 1;
+  localparam int SHOW_FRAME_END = 1;
+  localparam int SHOW_DEFERRED = 2;
+  localparam int SHOW_LOF = 6;
+  localparam int SHOW_GCC_DROP = 2;
+  localparam int SHOW_BEI = 5;
+  localparam int SHOW_PRBS = 5;
+  localparam int SHOW_UNDERRUN = 2;
+  localparam int SHOW_TX_DROP = 2;
+  localparam int MON_SHOW[MON_COUNTERS] = '{
+      SHOW_CORR, SHOW_CORR, SHOW_FRAME_END, SHOW_DEFERRED, SHOW_LOF, SHOW_GCC_DROP, SHOW_BEI,
+      SHOW_PRBS, SHOW_FRAME_END, SHOW_UNDERRUN, SHOW_UNDERRUN, SHOW_UNDERRUN, SHOW_UNDERRUN,
+      SHOW_TX_DROP, SHOW_TX_DROP, SHOW_TX_DROP, SHOW_TX_DROP
+  };
+
+  // Cycles from the event of each interrupt bit to the first IRQ_STATUS read that shows it.
+  // LOMF, RX_BDI and MODE_MISMATCH count from the receive boundary of their frame.
+  localparam int SHOW_FRAME_FLAG = 3;
+  localparam int MON_IRQ_SHOW[IRQ_W] = '{
+      SHOW_FRAME_END, SHOW_DEFERRED, SHOW_UNDERRUN, SHOW_TX_DROP, SHOW_GCC_DROP, SHOW_LOF,
+      SHOW_FRAME_FLAG, SHOW_FRAME_FLAG, SHOW_BEI, SHOW_FRAME_FLAG, SHOW_PRBS
+  };
   localparam int MON_SHOW_LIMIT = 6;
 
   typedef struct {
@@ -66,7 +86,6 @@ package acf_tb_mon_pkg;
     logic [31:0] value[MON_COUNTERS];
     longint increment[MON_COUNTERS];
     logic [IRQ_W-1:0] irq_status;
-    logic [IRQ_W-1:0] irq_events;
     bit deposit_request;
     int deposit_index;
     logic [31:0] deposit_value;
@@ -237,21 +256,21 @@ package acf_tb_mon_pkg;
     logic [31:0] deposits[int];
     longint model[int];
     bit has_model;
-    int delay;
+    int show;
     int last_increment;
     int reads_meeting;
     int reads_after;
     int saturated_cycles;
     int shown;
 
-    function new(string name_in, logic [11:0] addr_in, acf_tb_report report_in);
+    function new(string name_in, logic [11:0] addr_in, acf_tb_report report_in, int show_in);
       name = name_in;
       addr = addr_in;
       report = report_in;
       after_base = -1;
       increment_base = -1;
       has_model = 1'b0;
-      delay = 0;
+      show = show_in;
       last_increment = -1;
     endfunction
 
@@ -296,43 +315,10 @@ package acf_tb_mon_pkg;
       read_value[cycle] = value;
     endfunction
 
+    // Amount added at the edge that ends a cycle, so that a model event shows in the read
+    // show cycles after it
     function longint amount_at(bit use_model, int cycle);
-      return use_model ? model_at(cycle - delay) : increment_at(cycle);
-    endfunction
-
-    // Find the one delay that maps the model onto the increments the counter was given
-    function bit fit_delay(int first, int last);
-      int best;
-      int fewest;
-      fewest = -1;
-      best = 0;
-      for (int d = MON_DELAY_LOW; d <= MON_DELAY_HIGH; d++) begin
-        int wrong;
-        wrong = 0;
-        for (int c = first; c <= last && (fewest < 0 || wrong < fewest); c++)
-          if (model_at(c - d) != increment_at(c)) wrong++;
-        if (fewest < 0 || wrong < fewest) begin
-          fewest = wrong;
-          best = d;
-        end
-        if (wrong == 0) break;
-      end
-      delay = best;
-      if (fewest == 0) begin
-        report.note($sformatf("%s: the counter is given each model step %0d cycles after the model",
-                              name, delay));
-        return 1'b1;
-      end
-      report.note($sformatf(
-                  "%s: no delay between %0d and %0d maps the model onto the increments cycle by cycle, closest %0d with %0d cycles wrong",
-                  name, MON_DELAY_LOW, MON_DELAY_HIGH, best, fewest));
-      for (int c = first; c <= last && shown < MON_SHOW_LIMIT; c++)
-        if (model_at(c - best) != increment_at(c)) begin
-          shown++;
-          report.note($sformatf("%s cycle %0d: model step %0d, counter given %0d", name, c,
-                                model_at(c - best), increment_at(c)));
-        end
-      return 1'b0;
+      return use_model ? model_at(cycle + 1 - show) : increment_at(cycle);
     endfunction
 
     // Replay the counter rule from a read at first: a read returns the value held before its
@@ -387,27 +373,6 @@ package acf_tb_mon_pkg;
       return first;
     endfunction
 
-    // Fit one delay that gives every read, when the increments only agree with the model
-    // between reads
-    function bit fit_reads(int first, int last);
-      int best;
-      int fewest;
-      fewest = -1;
-      best = 0;
-      for (int d = MON_DELAY_LOW; d <= MON_DELAY_HIGH; d++) begin
-        int wrong;
-        delay = d;
-        wrong = replay(first, last, 1'b1, 1'b0, 1'b0, 1'b0, "model");
-        if (fewest < 0 || wrong < fewest) begin
-          fewest = wrong;
-          best = d;
-        end
-        if (wrong == 0) break;
-      end
-      delay = best;
-      return fewest == 0;
-    endfunction
-
     // Check every read and flop value against the counter rule with the increments the
     // counter was given, then every read against the model
     function void check(int from, int last, bit need_model);
@@ -426,21 +391,13 @@ package acf_tb_mon_pkg;
                   "%s: %0d reads from cycle %0d, %0d in an increment cycle, %0d in the cycle after one, %0d cycles at saturation",
                   name, read_at.size(), first, reads_meeting, reads_after, saturated_cycles));
       if (!need_model) return;
-      if (!has_model) begin
-        report.note($sformatf("%s: the model made no step, so every read must be zero", name));
-        delay = 0;
-      end else if (!fit_delay(first, last)) begin
-        if (!fit_reads(first, last)) begin
-          report.check(1'b0, $sformatf(
-                       "%s: no delay between %0d and %0d gives every read from the model, closest %0d",
-                       name, MON_DELAY_LOW, MON_DELAY_HIGH, delay));
-        end else begin
-          report.note($sformatf("%s: every read agrees with the model %0d cycles later", name,
-                                delay));
-        end
-      end
+      if (!has_model) report.note($sformatf("%s: the model made no step, so every read must be zero", name));
       wrong = replay(first, last, 1'b1, 1'b0, 1'b1, 1'b0, "model");
-      report.check(wrong == 0, $sformatf("%s: %0d reads differ from the model", name, wrong));
+      report.check(wrong == 0, $sformatf(
+                   "%s: %0d reads differ from the model with the event shown %0d cycles later",
+                   name, wrong, show));
+      report.note($sformatf("%s: %0d reads checked against the model, events shown after %0d cycles",
+                            name, read_at.size() - 1, show));
     endfunction
 
     // Total of the reads from a cycle on
@@ -493,18 +450,17 @@ package acf_tb_mon_pkg;
     endtask
   endclass
 
-  // Interrupt status, mask and pin after every edge, with the events given to the unit
+  // Interrupt status, mask and pin after every edge, and the bits that the model sets
   class acf_mon_irq;
     acf_tb_report report;
     int base;
     logic [IRQ_W-1:0] status[$];
     logic irq_pin[$];
-    logic [IRQ_W-1:0] events[$];
     logic [IRQ_W-1:0] clears[int];
     logic [IRQ_W-1:0] mask_writes[int];
     logic [31:0] status_reads[int];
-    int lag;
-    int pin_lag;
+    logic [IRQ_W-1:0] sets[int];
+    int model_events[IRQ_W];
     int clears_meeting[IRQ_W];
     int clears_free[IRQ_W];
     int enabled_high[IRQ_W];
@@ -516,118 +472,122 @@ package acf_tb_mon_pkg;
       base = -1;
     endfunction
 
-    // Record status and pin after edge cycle - 1 and the events given at edge cycle
-    function void sample(int cycle, logic [IRQ_W-1:0] status_now, logic pin,
-                         logic [IRQ_W-1:0] events_now);
+    // Record status and pin after edge cycle - 1
+    function void sample(int cycle, logic [IRQ_W-1:0] status_now, logic pin);
       if (base < 0) base = cycle - 1;
       status.push_back(status_now);
       irq_pin.push_back(pin);
-      events.push_back(events_now);
     endfunction
 
-    function logic [IRQ_W-1:0] event_at(int cycle);
-      if (cycle - 1 < base || cycle - 1 - base >= events.size()) return '0;
-      return events[cycle-1-base];
+    function bit sampled(int cycle);
+      return base >= 0 && cycle - 1 - base >= 0 && cycle - 1 - base < status.size();
     endfunction
 
-    function logic [IRQ_W-1:0] mask_at(int cycle);
+    // Status flop and pin as they are during a cycle
+    function logic [IRQ_W-1:0] status_in(int cycle);
+      return status[cycle-1-base];
+    endfunction
+
+    function logic pin_in(int cycle);
+      return irq_pin[cycle-1-base];
+    endfunction
+
+    // Mask in use during a cycle, a write acting from the cycle after it
+    function logic [IRQ_W-1:0] mask_in(int cycle);
       logic [IRQ_W-1:0] mask;
+      int latest;
       mask = '0;
-      foreach (mask_writes[c]) if (c <= cycle) mask = mask_writes[c];
+      latest = -1;
+      foreach (mask_writes[c])
+      if (c < cycle && c > latest) begin
+        mask = mask_writes[c];
+        latest = c;
+      end
       return mask;
     endfunction
 
-    // Replay set by event and clear by write one, an event in the clearing cycle winning
-    function int replay(int first, int last, int event_lag, bit final_pass);
+    // Model event of a bit, shown in the read the specified number of cycles later
+    function void add_event(int index, int cycle);
+      int edge_cycle;
+      edge_cycle = cycle + MON_IRQ_SHOW[index] - 1;
+      model_events[index]++;
+      if (sets.exists(edge_cycle)) sets[edge_cycle] |= IRQ_W'(1 << index);
+      else sets[edge_cycle] = IRQ_W'(1 << index);
+    endfunction
+
+    // Predict IRQ_STATUS from the write that cleared every bit in cycle first, set by the
+    // model events and cleared by writes of one, an event in the clearing cycle winning.
+    // Check every read, the flop and irq in every cycle against the prediction.
+    function void check(int first, int last);
       logic [IRQ_W-1:0] value;
-      int wrong;
-      wrong = 0;
-      value = status[first-base];
-      for (int c = first + 1; c <= last; c++) begin
+      int wrong_reads;
+      int wrong_flop;
+      int wrong_pin;
+      int reads;
+      wrong_reads = 0;
+      wrong_flop = 0;
+      wrong_pin = 0;
+      reads = 0;
+      report.check(clears.exists(first) && clears[first] == '1, $sformatf(
+                   "cycle %0d: the prediction of IRQ_STATUS starts without a write clearing every bit",
+                   first));
+      value = '0;
+      for (int c = first; c <= last; c++) begin
         logic [IRQ_W-1:0] clear;
         logic [IRQ_W-1:0] set;
-        clear = clears.exists(c) ? clears[c] : '0;
-        set = event_at(c - event_lag);
-        if (final_pass && status_reads.exists(c))
-          report.check(status_reads[c][IRQ_W-1:0] == value && status_reads[c][31:IRQ_W] == '0,
-                       $sformatf("case IRQ_STATUS cycle %0d: read expected 0x%03h, got 0x%08h", c,
-                                 value, status_reads[c]));
-        if (final_pass)
-          for (int b = 0; b < IRQ_W; b++) begin
-            if (clear[b] && set[b]) clears_meeting[b]++;
-            if (clear[b] && !set[b]) clears_free[b]++;
-          end
-        value = (value & ~clear) | set;
-        if (status[c-base] !== value) begin
-          wrong++;
-          if (final_pass && shown < MON_SHOW_LIMIT) begin
-            shown++;
-            report.note($sformatf(
-                        "case IRQ_STATUS cycle %0d: expected 0x%03h (clear 0x%03h, events 0x%03h), flop holds 0x%03h",
-                        c, value, clear, set, status[c-base]));
-          end
-          value = status[c-base];
-        end
-      end
-      return wrong;
-    endfunction
-
-    // irq is the OR of the enabled status bits, allowing one register stage
-    function int check_pin(int first, int last, int stage, bit final_pass);
-      int wrong;
-      wrong = 0;
-      for (int c = first + stage; c <= last; c++) begin
-        logic [IRQ_W-1:0] enabled;
         logic [IRQ_W-1:0] mask;
-        mask = mask_at(c - stage);
-        enabled = status[c-stage-base] & mask;
-        if (irq_pin[c-base] !== (enabled != '0)) begin
-          wrong++;
-          if (final_pass && shown < MON_SHOW_LIMIT) begin
-            shown++;
-            report.note($sformatf("case irq cycle %0d: expected %0d (status 0x%03h, mask 0x%03h), got %b",
-                                  c, enabled != '0, status[c-stage-base], mask, irq_pin[c-base]));
-          end
-        end else if (final_pass) begin
-          for (int b = 0; b < IRQ_W; b++) begin
-            if (status[c-stage-base][b] && mask == (1 << b) && irq_pin[c-base]) enabled_high[b]++;
-            if (status[c-stage-base][b] && mask == '0 && !irq_pin[c-base]) disabled_low[b]++;
-          end
-        end
-      end
-      return wrong;
-    endfunction
 
-    function void check(int first, int last);
-      int fewest;
-      int wrong;
-      fewest = -1;
-      lag = 0;
-      for (int l = 0; l <= MON_EVENT_LAG_HIGH; l++) begin
-        wrong = replay(first, last, l, 1'b0);
-        if (fewest < 0 || wrong < fewest) begin
-          fewest = wrong;
-          lag = l;
+        // Register during cycle c
+        if (c > first) begin
+          if (status_reads.exists(c)) begin
+            reads++;
+            if (status_reads[c] != 32'(value)) begin
+              wrong_reads++;
+              report.check(1'b0, $sformatf("case IRQ_STATUS cycle %0d: read expected 0x%03h, got 0x%08h",
+                                           c, value, status_reads[c]));
+            end
+          end
+          if (sampled(c)) begin
+            mask = mask_in(c);
+            if (status_in(c) !== value) begin
+              wrong_flop++;
+              if (shown < MON_SHOW_LIMIT) begin
+                shown++;
+                report.note($sformatf("case IRQ_STATUS cycle %0d: expected 0x%03h, flop holds 0x%03h",
+                                      c, value, status_in(c)));
+              end
+            end
+            if (pin_in(c) !== ((value & mask) != '0)) begin
+              wrong_pin++;
+              if (shown < MON_SHOW_LIMIT) begin
+                shown++;
+                report.note($sformatf("case irq cycle %0d: expected %0d (status 0x%03h, mask 0x%03h), got %b",
+                                      c, (value & mask) != '0, value, mask, pin_in(c)));
+              end
+            end
+            for (int b = 0; b < IRQ_W; b++) begin
+              if (value[b] && mask == IRQ_W'(1 << b) && pin_in(c)) enabled_high[b]++;
+              if (value[b] && mask == '0 && !pin_in(c)) disabled_low[b]++;
+            end
+          end
         end
-      end
-      wrong = replay(first, last, lag, 1'b1);
-      report.check(wrong == 0, $sformatf(
-                   "IRQ_STATUS differs from set-by-event and write-one-to-clear in %0d cycles between %0d and %0d",
-                   wrong, first, last));
-      report.note($sformatf("IRQ_STATUS takes an event %0d cycles after the unit is given it", lag));
-      fewest = -1;
-      pin_lag = 0;
-      for (int stage = 0; stage <= 1; stage++) begin
-        wrong = check_pin(first, last, stage, 1'b0);
-        if (fewest < 0 || wrong < fewest) begin
-          fewest = wrong;
-          pin_lag = stage;
+
+        // Edge at the end of cycle c
+        clear = clears.exists(c) ? clears[c] : '0;
+        set = sets.exists(c) ? sets[c] : '0;
+        for (int b = 0; b < IRQ_W; b++) begin
+          if (c > first && clear[b] && set[b]) clears_meeting[b]++;
+          if (c > first && clear[b] && !set[b] && value[b]) clears_free[b]++;
         end
+        value = (value & ~clear) | set;
       end
-      wrong = check_pin(first, last, pin_lag, 1'b1);
-      report.check(wrong == 0, $sformatf("irq differs from the enabled status bits in %0d cycles",
-                                         wrong));
-      report.note($sformatf("irq follows the enabled status bits after %0d cycles", pin_lag));
+      report.check(reads > 0 && wrong_reads == 0, $sformatf(
+                   "IRQ_STATUS: %0d of %0d reads between cycles %0d and %0d differ from the model",
+                   wrong_reads, reads, first, last));
+      report.check(wrong_flop == 0, $sformatf("IRQ_STATUS differs from the model in %0d cycles",
+                                              wrong_flop));
+      report.check(wrong_pin == 0, $sformatf(
+                   "irq differs from the enabled bits of the model in %0d cycles", wrong_pin));
     endfunction
   endclass
 

@@ -87,7 +87,6 @@ module tb_top;
       mon_probe.increment[MON_TX_DROP_FIRST+c] = longint'(tx_drop_increment[c]);
     end
     mon_probe.irq_status = dut.u_ctl.u_irq.status_q;
-    mon_probe.irq_events = dut.u_ctl.u_irq.events;
   end
 
   // Deposit a counter value that a monitor test asks for. This is test stimulus,

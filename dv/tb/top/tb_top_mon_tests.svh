@@ -20,6 +20,11 @@
   bit mon_framed[MON_COUNTERS];
   logic [31:0] mon_align_cfg;
   int mon_frame_cycles[$];
+  int mon_record_starts[$];
+  gcc_frame_t mon_gcc_frames[$];
+  logic [7:0] mon_gcc_bytes[$];
+  int mon_gcc_taken[$];
+  logic [7:0] mon_gcc_taken_bytes[$];
   mon_read_t mon_polls[$];
   logic [11:0] mon_irq_status;
   logic [11:0] mon_irq_mask;
@@ -41,7 +46,8 @@
     mon_irq = new(env.report);
     mon_random = new(seed * 17 + 11);
     for (int i = 0; i < MON_COUNTERS; i++)
-      mon_counters[i] = new(mon_header.counter_name(i), mon_header.counter_offset(i), env.report);
+      mon_counters[i] = new(mon_header.counter_name(i), mon_header.counter_offset(i), env.report,
+                            MON_SHOW[i]);
     mon_irq_status = mon_header.offset("IRQ_STATUS");
     mon_irq_mask = mon_header.offset("IRQ_MASK");
     mon_status = mon_header.offset("STATUS");
@@ -56,15 +62,27 @@
   // Sample the counter flops, the interrupt unit and the model frames after every edge
   task automatic mon_sample();
     int frames_seen;
+    int bytes_seen;
     frames_seen = 0;
+    bytes_seen = 0;
     forever begin
       int cycle;
       @(negedge vif.clk);
       #(CLOCK_PERIOD / 4);
       cycle = vif.cycle;
+
+      // Finished model frames with the start of each, and the GCC bytes of each frame
       if (receive_test && rx_env.predictor.model.deframer.frames.size() > frames_seen) begin
         frames_seen = rx_env.predictor.model.deframer.frames.size();
         mon_frame_cycles.push_back(cycle - 1);
+        mon_record_starts.push_back(int'(rx_env.predictor.frame_starts[$]));
+      end
+      if (receive_test && rx_env.predictor.gcc_all.size() > bytes_seen) begin
+        mon_gcc_frames.push_back('{cycle: cycle - 1, first: mon_gcc_bytes.size(),
+                                   count: rx_env.predictor.gcc_all.size() - bytes_seen});
+        for (int i = bytes_seen; i < rx_env.predictor.gcc_all.size(); i++)
+          mon_gcc_bytes.push_back(rx_env.predictor.gcc_all[i]);
+        bytes_seen = rx_env.predictor.gcc_all.size();
       end
       if (!mon_sampling) continue;
 
@@ -72,8 +90,19 @@
       for (int i = 0; i < MON_COUNTERS; i++)
         mon_counters[i].sample(cycle, mon_probe.value[i], mon_probe.increment[i]);
 
-      // Interrupt status, pin and the event vector of the unit
-      mon_irq.sample(cycle, mon_probe.irq_status, vif.irq, mon_probe.irq_events);
+      // Interrupt status and pin
+      mon_irq.sample(cycle, mon_probe.irq_status, vif.irq);
+    end
+  endtask
+
+  // Note every byte that m_gcc hands over
+  task automatic mon_take_gcc();
+    forever begin
+      @(posedge vif.clk);
+      if (vif.m_gcc_tvalid === 1'b1 && vif.m_gcc_tready === 1'b1) begin
+        mon_gcc_taken.push_back(vif.cycle);
+        mon_gcc_taken_bytes.push_back(vif.m_gcc_tdata);
+      end
     end
   endtask
 
@@ -142,20 +171,69 @@
     end
   endfunction
 
-  // PRBS checker errors of every received word, predicted from the bits 28 and 31 before
+  // PRBS checker errors of the word received in a cycle, predicted from the bits 28 and 31
+  // before
+  function automatic int mon_prbs_errors(int cycle);
+    logic [2*LINE_W-1:0] joined;
+    line_t expected;
+    if (!line.rx_sent.exists(cycle) || !line.rx_sent.exists(cycle - 1)) return 0;
+    joined = {line.rx_sent[cycle], line.rx_sent[cycle-1]};
+    expected = joined[LINE_W-28+:LINE_W] ^ joined[LINE_W-31+:LINE_W];
+    return $countones(expected ^ line.rx_sent[cycle]);
+  endfunction
+
   function automatic void mon_model_prbs(int first, int last);
-    for (int c = first; c <= last; c++) begin
-      logic [2*LINE_W-1:0] joined;
-      line_t expected;
-      if (!line.rx_sent.exists(c) || !line.rx_sent.exists(c - 1)) continue;
-      joined = {line.rx_sent[c], line.rx_sent[c-1]};
-      expected = joined[LINE_W-28+:LINE_W] ^ joined[LINE_W-31+:LINE_W];
-      mon_counters[MON_PRBS_ERR].add_model(c, $countones(expected ^ line.rx_sent[c]));
+    for (int c = first; c <= last; c++) mon_counters[MON_PRBS_ERR].add_model(c, mon_prbs_errors(c));
+  endfunction
+
+  // Model steps at the cycle of their event. The model shows the deferred lanes of an
+  // acceptance cycle in the cycle after it, so those steps move back by one.
+  function automatic void mon_model_steps(int index, count_step_t steps[$], int shift = 0);
+    foreach (steps[i]) mon_counters[index].add_model(int'(steps[i].cycle) + shift, steps[i].amount);
+  endfunction
+
+  // Writes of the model, drops given to the counter and takes around a cycle
+  function automatic void mon_show_gcc_frame(int cycle);
+    foreach (mon_gcc_frames[f]) begin
+      string text;
+      int from;
+      int upto;
+      from = int'(mon_gcc_frames[f].cycle) + 1;
+      upto = from + mon_gcc_frames[f].count - 1;
+      if (upto + FRAME_WORDS < cycle || from > cycle) continue;
+      text = "";
+      for (int c = from; c <= upto + 4; c++)
+        if (mon_counters[MON_GCC_DROP].increment_at(c) != 0) text = {text, $sformatf(" %0d", c)};
+      env.report.note($sformatf("GCC frame written in cycles %0d..%0d, drops given to GCC_DROP in cycles%s",
+                                from, upto, text));
+      text = "";
+      foreach (mon_gcc_taken[t])
+        if (mon_gcc_taken[t] >= from - 4 && mon_gcc_taken[t] <= upto) text = {text, $sformatf(" %0d", mon_gcc_taken[t])};
+      env.report.note($sformatf("m_gcc takes in those cycles:%s", text));
     end
   endfunction
 
-  function automatic void mon_model_steps(int index, count_step_t steps[$]);
-    foreach (steps[i]) mon_counters[index].add_model(int'(steps[i].cycle), steps[i].amount);
+  // Received GCC bytes dropped at a full FIFO, each at the cycle of its write: byte n of a
+  // frame is written n + 1 cycles after the row pair that completes the frame's GCC field
+  // leaves the decoder
+  function automatic void mon_model_gcc_drops(output count_step_t drops[$]);
+    logic [7:0] delivered[$];
+    bit ok;
+    int same;
+    ok = replay_gcc_fifo(mon_gcc_frames, mon_gcc_bytes, mon_gcc_taken, 0, delivered, drops);
+    env.report.check(ok, "m_gcc handed over a byte that the FIFO model does not hold");
+    same = 0;
+    while (same < delivered.size() && same < mon_gcc_taken_bytes.size() &&
+           delivered[same] == mon_gcc_taken_bytes[same])
+      same++;
+    env.report.check(same == mon_gcc_taken_bytes.size(), $sformatf(
+                     "m_gcc bytes follow the FIFO model for %0d of %0d bytes, first difference in cycle %0d",
+                     same, mon_gcc_taken_bytes.size(),
+                     same < mon_gcc_taken.size() ? mon_gcc_taken[same] : -1));
+    if (same < mon_gcc_taken_bytes.size()) mon_show_gcc_frame(same < mon_gcc_taken.size() ? mon_gcc_taken[same] : 0);
+    env.report.note($sformatf("GCC FIFO model: %0d bytes written, %0d delivered, %0d dropped, %0d taken",
+                              mon_gcc_bytes.size(), delivered.size(), drops.size(),
+                              mon_gcc_taken.size()));
   endfunction
 
   // Lock the receiver with the PRBS checker counting the framed line
@@ -442,15 +520,14 @@
     mon_read_all(indices);
     last = env.log.apb[$].cycle;
 
-    // Let the model run on past the last read, for counts that come before their model step
-    env.wait_cycles(-MON_DELAY_LOW + 8);
+    env.wait_cycles(8);
     rx_env.predicting = 1'b0;
 
     // Model steps, then every read and every flop value
     mon_model_steps(MON_CORR_ONES, rx_env.predictor.corr_ones);
     mon_model_steps(MON_CORR_ZEROS, rx_env.predictor.corr_zeros);
     mon_model_steps(MON_UNCORR, rx_env.predictor.uncorr);
-    mon_model_steps(MON_DEFERRED, rx_env.predictor.deferred);
+    mon_model_steps(MON_DEFERRED, rx_env.predictor.deferred, -1);
     mon_model_steps(MON_RX_FRAMES, rx_env.predictor.frames_out);
     mon_model_steps(MON_BEI_ACC, rx_env.predictor.bei);
     mon_model_steps(MON_LOF_EVENTS, rx_env.predictor.aligner.lof_events);
@@ -695,6 +772,54 @@
     end
   endfunction
 
+  // Interrupt events of the model, each at the cycle of its event at the ports. LOMF, RX_BDI
+  // and MODE_MISMATCH follow the overhead of a frame at its receive boundary, and out of
+  // frame LOMF and RX_BDI start again from zero. The PRBS checker counts up to a stop cycle.
+  // The GCC_DROP bit is held to the cycle in which GCC_DROP counts, because the FIFO does
+  // not yet write at the specified cycles, which mn_rx_gcc_drop checks on its own.
+  function automatic void mon_model_irq(int first, int prbs_stop);
+    bit lomf_before;
+    bit bdi_before;
+    int lock_before;
+    acf_rx_predictor predictor;
+    predictor = rx_env.predictor;
+    foreach (predictor.uncorr[i]) mon_irq.add_event(IRQ_UNCORR, int'(predictor.uncorr[i].cycle));
+    foreach (predictor.deferred[i]) mon_irq.add_event(IRQ_DEFER, int'(predictor.deferred[i].cycle) - 1);
+    foreach (env.scoreboard.underruns[i]) mon_irq.add_event(IRQ_UNDERRUN, env.scoreboard.underruns[i].cycle);
+    foreach (env.scoreboard.drops[i]) mon_irq.add_event(IRQ_TX_DROP, env.scoreboard.drops[i].cycle);
+    foreach (mon_counters[MON_GCC_DROP].increments[k])
+      if (mon_counters[MON_GCC_DROP].increments[k] != 0)
+        mon_irq.add_event(IRQ_GCC_DROP, mon_counters[MON_GCC_DROP].increment_base + k + 1 -
+                          MON_IRQ_SHOW[IRQ_GCC_DROP]);
+    foreach (predictor.aligner.lof_events[i])
+      mon_irq.add_event(IRQ_LOF, int'(predictor.aligner.lof_events[i].cycle));
+    foreach (predictor.bei[i]) mon_irq.add_event(IRQ_BEI, int'(predictor.bei[i].cycle));
+    for (int c = first - MON_IRQ_SHOW[IRQ_PRBS_ERR]; c <= prbs_stop; c++)
+      if (mon_prbs_errors(c) != 0) mon_irq.add_event(IRQ_PRBS_ERR, c);
+
+    // Overhead flags of the finished frames
+    lomf_before = 1'b0;
+    bdi_before = 1'b0;
+    lock_before = -1;
+    foreach (predictor.model.deframer.frames[k]) begin
+      frame_record_t record;
+      int boundary;
+      if (k >= mon_record_starts.size()) break;
+      record = predictor.model.deframer.frames[k];
+      boundary = mon_record_starts[k] + RX_BOUNDARY_LAT;
+      if (record.lock != lock_before) begin
+        lomf_before = 1'b0;
+        bdi_before = 1'b0;
+        lock_before = record.lock;
+      end
+      if (record.lomf && !lomf_before) mon_irq.add_event(IRQ_LOMF, boundary);
+      if (record.bdi && !bdi_before) mon_irq.add_event(IRQ_BDI, boundary);
+      if (record.mode_mismatch) mon_irq.add_event(IRQ_MODE_MISMATCH, boundary);
+      lomf_before = record.lomf;
+      bdi_before = record.bdi;
+    end
+  endfunction
+
   // Every interrupt event with its mask and clear, and the LOF, LOMF and MODE_MISMATCH flags
   task automatic test_mon_irq();
     int indices[$];
@@ -706,17 +831,17 @@
     int write_cycle;
     int read_cycle;
     int w;
+    int first;
+    int line_cfg_write;
+    int prbs_stop;
     logic [31:0] value;
-    logic [IRQ_W-1:0] model_bits;
-    logic [IRQ_W-1:0] design_bits;
-    logic [IRQ_W-1:0] receive_bits;
+    epoch_t epochs[$];
     int lof_sets[$];
     int lof_clears[$];
     int lomf_sets[$];
     int lomf_clears[$];
     int mismatch_sets[$];
     int mismatch_clears[$];
-    irq_mark_t mark;
     watchdog_cycles = 90 * FRAME_WORDS;
     read_header();
     w = RESET_TEST_W;
@@ -740,7 +865,10 @@
     mon_sampling = 1'b1;
     env.wait_cycles(2);
     start = vif.cycle;
-    mark = irq_mark_now();
+
+    // Clear every bit, from which the model predicts the register
+    mon_irq_clear(mon_header.get("ACF_IRQ_ALL_MASK"));
+    first = env.log.apb[$].cycle;
 
     // Clears, reads and mask changes at random while events arrive
     env.report.note($sformatf("cycle %0d: random clears under traffic", vif.cycle));
@@ -795,6 +923,7 @@
     env.gcc.enabled = 1'b0;
     env.gcc_sink.ready_percent = 100;
     env.apb.write(mon_line_cfg, 32'h0);
+    line_cfg_write = env.log.apb[$].cycle;
     env.wait_cycles(MON_DRAIN_CYCLES + (w + 2) * FRAME_WORDS);
     mon_clear_window(2 * FRAME_WORDS);
     mon_each_bit();
@@ -802,33 +931,37 @@
     last = vif.cycle - 2;
     rx_env.predicting = 1'b0;
 
-    // Status register, pin and the rule of clears against events
-    mon_irq.check(start, last);
+    // Transmit events from the replay of the transmitter
+    env.report.note("checking the transmit line against the model");
+    env.scoreboard.build_epochs(last, epochs);
+    foreach (epochs[e]) begin
+      if (epochs[e].t0 < 0) continue;
+      env.scoreboard.check_epoch(epochs[e], e);
+    end
+
+    // Status register, pin and the rule of clears against events, predicted from the model
+    prbs_stop = last;
+    foreach (rx_env.predictor.boundaries[i])
+    if (rx_env.predictor.boundaries[i] > line_cfg_write && rx_env.predictor.boundaries[i] < prbs_stop)
+      prbs_stop = int'(rx_env.predictor.boundaries[i]);
+    mon_model_irq(first, prbs_stop);
+    mon_irq.check(first, last);
     for (int b = 0; b < IRQ_W; b++) begin
+      env.report.check(mon_irq.model_events[b] > 0, $sformatf("the model gave no %s event",
+                                                             MON_EVENT_NAMES[b]));
       env.report.check(mon_irq.enabled_high[b] > 0 && mon_irq.disabled_low[b] > 0, $sformatf(
                        "%s bit: irq seen high with only its mask bit in %0d cycles, low with the mask clear in %0d",
                        MON_EVENT_NAMES[b], mon_irq.enabled_high[b], mon_irq.disabled_low[b]));
       env.report.check(mon_irq.clears_free[b] > 0, $sformatf("%s bit never cleared by a write",
                                                              MON_EVENT_NAMES[b]));
-      env.report.note($sformatf("%s bit: %0d clears met its event, %0d did not", MON_EVENT_NAMES[b],
+      env.report.note($sformatf("%s bit: %0d model events, %0d clears met an event, %0d cleared it",
+                                MON_EVENT_NAMES[b], mon_irq.model_events[b],
                                 mon_irq.clears_meeting[b], mon_irq.clears_free[b]));
     end
     foreach (MON_EVENT_BITS[i])
       if (MON_EVENT_BITS[i] == IRQ_UNDERRUN || MON_EVENT_BITS[i] == IRQ_PRBS_ERR)
         env.report.check(mon_irq.clears_meeting[MON_EVENT_BITS[i]] > 0, $sformatf(
                          "no clear of the %s bit met its event", MON_EVENT_NAMES[i]));
-
-    // Events of the unit against the model
-    model_bits = IRQ_W'(expected_irq(mark));
-    receive_bits = IRQ_W'(irq_receive_mask) & ~IRQ_W'(1 << IRQ_GCC_DROP) &
-        ~IRQ_W'(1 << IRQ_PRBS_ERR);
-    design_bits = '0;
-    for (int c = start; c <= last; c++) design_bits |= mon_irq.event_at(c);
-    env.report.check((design_bits & receive_bits) == model_bits, $sformatf(
-                     "receive events seen 0x%03h, model 0x%03h", design_bits & receive_bits,
-                     model_bits));
-    env.report.check(design_bits == IRQ_W'(irq_all_mask), $sformatf(
-                     "events seen 0x%03h, every event 0x%03h", design_bits, irq_all_mask));
 
     // Flags against the model
     foreach (rx_env.predictor.aligner.lof_events[i])
@@ -844,17 +977,61 @@
                    mismatch_clears, 1 << 20, FRAME_WORDS + STATE_DELAY);
   endtask
 
+  // GCC_DROP against the receive GCC FIFO as the specification writes it, with m_gcc slower
+  // than the GCC bytes of the line
+  task automatic test_mon_gcc_drop();
+    int indices[$];
+    int start;
+    int last;
+    count_step_t drops[$];
+    watchdog_cycles = 30 * FRAME_WORDS;
+    indices.push_back(MON_GCC_DROP);
+    if (rx_env.scenario.randomize() with {
+          w == 2;
+          ratio_code == 0;
+          burst_length == 0;
+          gcc_overflow == 1;
+        } == 0)
+      env.abort("scenario constraints failed");
+    mon_sampling = 1'b1;
+    mon_start_link(2, 32'h0);
+    wait_output_frames(MON_SETTLE_FRAMES, 12 * FRAME_WORDS);
+    env.wait_cycles(2);
+    start = vif.cycle;
+    mon_read_all(indices);
+
+    // Random reads while the FIFO overflows, then a drained FIFO
+    env.report.note($sformatf("cycle %0d: random reads of GCC_DROP", vif.cycle));
+    mon_read_window(indices, 8 * FRAME_WORDS);
+    env.gcc.enabled = 1'b0;
+    env.gcc_sink.ready_percent = 100;
+    env.wait_cycles(MON_DRAIN_CYCLES);
+    mon_read_all(indices);
+    mon_read_all(indices);
+    last = env.log.apb[$].cycle;
+    env.wait_cycles(8);
+    rx_env.predicting = 1'b0;
+
+    // Drops of the FIFO model against every read
+    mon_model_gcc_drops(drops);
+    env.report.check(drops.size() != 0, "no received GCC byte found the FIFO full");
+    mon_model_steps(MON_GCC_DROP, drops);
+    mon_counters[MON_GCC_DROP].check(start, last, 1'b1);
+  endtask
+
   // Run a monitor test by name
   task automatic run_mon_test(string name);
     mon_init();
     fork
       mon_sample();
+      mon_take_gcc();
     join_none
     case (name)
       "mn_header": test_mon_header();
       "mn_rx_counters": test_mon_rx_counters();
       "mn_tx_counters": test_mon_tx_counters();
       "mn_rx_irq": test_mon_irq();
+      "mn_rx_gcc_drop": test_mon_gcc_drop();
       default: $fatal(1, "tb_top: unknown test %s", name);
     endcase
   endtask
