@@ -97,8 +97,13 @@ module acf_syn_gen
   // Accumulate column partials and read the previous block
   assign last_q1 = ctl_q1.word == WORD_IDX_W'(LAST_WORD);
 
-  acf_syn_col_bank u_col_bank (
+  acf_col_acc_bank #(
+      .COLUMNS          (ROW_W),
+      .ZERO_UNTIL_LOADED(1'b0)
+  ) u_col_bank (
       .clk          (clk),
+      .rst_n        (rst_n),
+      .bank_clear   (1'b0),
       .acc_valid    (ctl_q1.valid),
       .acc_first    (ctl_q1.sof),
       .acc_last     (last_q1),

@@ -142,8 +142,9 @@ module acf_stc_encoder
   end
 
   // Add information columns as the row pair enters
-  acf_stc_col_bank #(
-      .COLUMNS(ROW_INFO_W)
+  acf_col_acc_bank #(
+      .COLUMNS          (ROW_INFO_W),
+      .ZERO_UNTIL_LOADED(1'b1)
   ) u_info_bank (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -162,8 +163,9 @@ module acf_stc_encoder
   );
 
   // Add parity columns once the parity has been sent, so bypass frames add zeros
-  acf_stc_col_bank #(
-      .COLUMNS(ROW_PAR_W)
+  acf_col_acc_bank #(
+      .COLUMNS          (ROW_PAR_W),
+      .ZERO_UNTIL_LOADED(1'b1)
   ) u_parity_bank (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -1,7 +1,7 @@
 -f rtl/core/acf_dec_core.f
 rtl/rx/acf_syn_gen_pkg.sv
 rtl/rx/acf_syn_row.sv
-rtl/rx/acf_syn_col_bank.sv
+rtl/common/acf_col_acc_bank.sv
 rtl/rx/acf_syn_gen.sv
 dv/model/acf_model_pkg.sv
 dv/model/acf_rx_model_pkg.sv
