@@ -14,6 +14,7 @@ rtl/common/acf_ram_sp.sv
 rtl/common/acf_clock_gate.sv
 rtl/common/acf_scrambler.sv
 rtl/common/acf_col_acc_bank.sv
+rtl/common/acf_row_xor_tree.sv
 rtl/ctl/acf_apb_regs.sv
 rtl/ctl/acf_shadow.sv
 rtl/ctl/acf_mode_seq.sv
@@ -28,13 +29,11 @@ rtl/tx/acf_tx_gearbox.sv
 rtl/tx/acf_client_tx.sv
 rtl/tx/acf_gcc_tx_buffer.sv
 rtl/tx/acf_tx_framer.sv
-rtl/tx/acf_stc_row_rem.sv
 rtl/tx/acf_stc_encoder.sv
 rtl/line/acf_line_stage.sv
 rtl/rx/acf_marker_search.sv
 rtl/rx/acf_align_fsm.sv
 rtl/rx/acf_frame_aligner.sv
-rtl/rx/acf_syn_row.sv
 rtl/rx/acf_syn_gen.sv
 rtl/rx/acf_gcc_rx_fifo.sv
 rtl/rx/acf_chan_track.sv

@@ -78,20 +78,28 @@ module acf_syn_gen
   end
 
   // Compute the row halves of both codewords
-  acf_syn_row u_row_even (
+  acf_row_xor_tree #(
+      .ROW_BITS(ROW_W),
+      .TERM_W  (SYN_W),
+      .MASKS   (row_masks())
+  ) u_row_even (
       .clk       (clk),
       .row_en    (ctl_in.valid),
       .sum_en_q1 (ctl_q1.valid),
       .row_bits  (align_gen_pair.data[0+:ROW_W]),
-      .row_syn_q2(row_syn_even_q2)
+      .row_sum_q2(row_syn_even_q2)
   );
 
-  acf_syn_row u_row_odd (
+  acf_row_xor_tree #(
+      .ROW_BITS(ROW_W),
+      .TERM_W  (SYN_W),
+      .MASKS   (row_masks())
+  ) u_row_odd (
       .clk       (clk),
       .row_en    (ctl_in.valid),
       .sum_en_q1 (ctl_q1.valid),
       .row_bits  (align_gen_pair.data[ROW_W+:ROW_W]),
-      .row_syn_q2(row_syn_odd_q2)
+      .row_sum_q2(row_syn_odd_q2)
   );
 
   // Accumulate column partials and read the previous block

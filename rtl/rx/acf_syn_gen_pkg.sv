@@ -5,6 +5,7 @@ package acf_syn_gen_pkg;
   import acf_pkg::*;
 
   typedef syn_t [ROW_W-1:0] syn_table_t;
+  typedef logic [SYN_W-1:0][ROW_W-1:0] syn_row_masks_t;
 
   // Multiply a field element by alpha
   function automatic logic [GF_M-1:0] times_alpha(input logic [GF_M-1:0] value);
@@ -48,6 +49,22 @@ package acf_syn_gen_pkg;
       terms[i] = powers[ROW_W-1-i];
     end
     return terms;
+  endfunction
+
+  // Row part, the columns whose S(640 + c) has syndrome bit b set
+  function automatic syn_row_masks_t row_masks();
+    syn_table_t powers;
+    syn_row_masks_t masks;
+    powers = power_syndromes(0);
+
+    // Give column c the exponent 638 - c, and the overall parity column P only
+    for (int unsigned b = 0; b < SYN_W; b++) begin
+      for (int unsigned c = 0; c < ROW_W - 1; c++) begin
+        masks[b][c] = powers[ROW_W-2-c][b];
+      end
+      masks[b][ROW_W-1] = (b == SYN_W - 1);
+    end
+    return masks;
   endfunction
 
 endpackage

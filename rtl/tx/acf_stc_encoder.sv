@@ -115,20 +115,28 @@ module acf_stc_encoder
   end
 
   // Compute the row parts of both codewords
-  acf_stc_row_rem u_row_rem_even (
+  acf_row_xor_tree #(
+      .ROW_BITS(ROW_INFO_W),
+      .TERM_W  (ROW_PAR_W),
+      .MASKS   (row_masks())
+  ) u_row_rem_even (
       .clk       (clk),
       .row_en    (ctl_in.valid),
       .sum_en_q1 (ctl_q1.valid),
-      .row_info  (framer_encoder_info.info[0+:ROW_INFO_W]),
-      .row_rem_q2(row_rem_even_q2)
+      .row_bits  (framer_encoder_info.info[0+:ROW_INFO_W]),
+      .row_sum_q2(row_rem_even_q2)
   );
 
-  acf_stc_row_rem u_row_rem_odd (
+  acf_row_xor_tree #(
+      .ROW_BITS(ROW_INFO_W),
+      .TERM_W  (ROW_PAR_W),
+      .MASKS   (row_masks())
+  ) u_row_rem_odd (
       .clk       (clk),
       .row_en    (ctl_in.valid),
       .sum_en_q1 (ctl_q1.valid),
-      .row_info  (framer_encoder_info.info[ROW_INFO_W+:ROW_INFO_W]),
-      .row_rem_q2(row_rem_odd_q2)
+      .row_bits  (framer_encoder_info.info[ROW_INFO_W+:ROW_INFO_W]),
+      .row_sum_q2(row_rem_odd_q2)
   );
 
   // Pick the bank that holds columns 2k and 2k+1

@@ -11,6 +11,7 @@ package acf_stc_encoder_pkg;
   } stc_rem_t;
 
   typedef stc_rem_t [ROW_W-1:0] stc_rem_table_t;
+  typedef logic [ROW_PAR_W-1:0][ROW_INFO_W-1:0] stc_row_masks_t;
 
   localparam int unsigned MIN_POLY_COUNT = 3;
 
@@ -106,6 +107,19 @@ package acf_stc_encoder_pkg;
       terms[i] = powers[ROW_W-1-i];
     end
     return terms;
+  endfunction
+
+  // Row part, the columns whose x^(638 - c) has bit b set, and every column in the parity bit
+  function automatic stc_row_masks_t row_masks();
+    stc_rem_table_t powers;
+    stc_row_masks_t masks;
+    powers = power_table(ROW_W - ROW_INFO_W - 1);
+    for (int unsigned c = 0; c < ROW_INFO_W; c++) begin
+      for (int unsigned b = 0; b < ROW_PAR_W; b++) begin
+        masks[b][c] = powers[ROW_INFO_W-1-c][b];
+      end
+    end
+    return masks;
   endfunction
 
 endpackage

@@ -1,6 +1,6 @@
 -f rtl/core/acf_dec_core.f
 rtl/rx/acf_syn_gen_pkg.sv
-rtl/rx/acf_syn_row.sv
+rtl/common/acf_row_xor_tree.sv
 rtl/common/acf_col_acc_bank.sv
 rtl/rx/acf_syn_gen.sv
 dv/model/acf_model_pkg.sv
