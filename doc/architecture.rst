@@ -101,6 +101,12 @@ break in the aligned stream needs no clearing, and the aligner marks the
 first block after each gap as the primer, for which no write is made. The
 latency is 3 cycles (``GEN_LAT``).
 
+The row networks and the column bank are the encoder's modules
+(``acf_row_xor_tree`` and ``acf_col_acc_bank``), given the syndrome terms and
+640 columns. The encoder's banks read zero until their first block has been
+handed over. The generator's bank does not, because the block that reads the
+bank before the first handover is the primer, whose writes are dropped.
+
 Deframer and client adapter
 ---------------------------
 

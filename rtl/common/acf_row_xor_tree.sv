@@ -5,7 +5,7 @@ module acf_row_xor_tree
 #(
     parameter int unsigned ROW_BITS = ROW_W,
     parameter int unsigned TERM_W = SYN_W,
-    parameter logic [TERM_W-1:0][ROW_BITS-1:0] MASKS = '0,
+    parameter logic [TERM_W-1:0][ROW_BITS-1:0] MASKS,
     localparam int unsigned GROUP_W = 32,
     localparam int unsigned GROUPS = (ROW_BITS + GROUP_W - 1) / GROUP_W
 ) (
