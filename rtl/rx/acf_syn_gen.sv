@@ -78,27 +78,40 @@ module acf_syn_gen
   end
 
   // Compute the row halves of both codewords
-  acf_syn_row u_row_even (
+  acf_row_xor_tree #(
+      .ROW_BITS(ROW_W),
+      .TERM_W  (SYN_W),
+      .MASKS   (row_masks())
+  ) u_row_even (
       .clk       (clk),
       .row_en    (ctl_in.valid),
       .sum_en_q1 (ctl_q1.valid),
       .row_bits  (align_gen_pair.data[0+:ROW_W]),
-      .row_syn_q2(row_syn_even_q2)
+      .row_sum_q2(row_syn_even_q2)
   );
 
-  acf_syn_row u_row_odd (
+  acf_row_xor_tree #(
+      .ROW_BITS(ROW_W),
+      .TERM_W  (SYN_W),
+      .MASKS   (row_masks())
+  ) u_row_odd (
       .clk       (clk),
       .row_en    (ctl_in.valid),
       .sum_en_q1 (ctl_q1.valid),
       .row_bits  (align_gen_pair.data[ROW_W+:ROW_W]),
-      .row_syn_q2(row_syn_odd_q2)
+      .row_sum_q2(row_syn_odd_q2)
   );
 
   // Accumulate column partials and read the previous block
   assign last_q1 = ctl_q1.word == WORD_IDX_W'(LAST_WORD);
 
-  acf_syn_col_bank u_col_bank (
+  acf_col_acc_bank #(
+      .COLUMNS          (ROW_W),
+      .ZERO_UNTIL_LOADED(1'b0)
+  ) u_col_bank (
       .clk          (clk),
+      .rst_n        (rst_n),
+      .bank_clear   (1'b0),
       .acc_valid    (ctl_q1.valid),
       .acc_first    (ctl_q1.sof),
       .acc_last     (last_q1),
