@@ -45,6 +45,7 @@ module acf_top
   logic                               client_rx_rst_n;
   logic                               ctl_tx_srst;
   logic                               ctl_rx_srst;
+  logic                               ctl_rx_srst_next;
 
   tx_mode_t                           ctl_client_mode;
   tx_info_t                           client_framer_info;
@@ -82,6 +83,7 @@ module acf_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic                               gen_sched_block_start;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                               gen_sched_write_next;
   logic         [       W_W-1:0]      ctl_core_w;
   logic                               ctl_window_fec_bypass;
 
@@ -184,6 +186,7 @@ module acf_top
       .irq(irq),
       .ctl_tx_srst(ctl_tx_srst),
       .ctl_rx_srst(ctl_rx_srst),
+      .ctl_rx_srst_next(ctl_rx_srst_next),
       .client_ctl_frame_end(client_ctl_frame_end),
       .ctl_client_mode(ctl_client_mode),
       .ctl_line_prbs_gen_en(ctl_line_prbs_gen_en),
@@ -312,6 +315,7 @@ module acf_top
       .align_gen_pair(align_gen_pair),
       .align_gen_primer(align_gen_primer),
       .gen_upd_write(gen_upd_write),
+      .gen_sched_write_next(gen_sched_write_next),
       .gen_sched_block_start(gen_sched_block_start)
   );
 
@@ -320,9 +324,11 @@ module acf_top
       .clk(clk),
       .rst_n(sync_rst_n),
       .rx_srst(ctl_rx_srst),
+      .rx_srst_next(ctl_rx_srst_next),
       .align_window_pair(align_gen_pair),
       .align_window_primer(align_gen_primer),
       .gen_upd_write(gen_upd_write),
+      .gen_sched_write_next(gen_sched_write_next),
       .ctl_core_w(ctl_core_w),
       .ctl_window_fec_bypass(ctl_window_fec_bypass),
       .window_deframer_word(window_deframer_word),

@@ -18,6 +18,7 @@ module acf_ctl_chk
     input logic         [        IRQ_W-1:0] irq_mask,
     input logic                             ctl_tx_srst,
     input logic                             ctl_rx_srst,
+    input logic                             ctl_rx_srst_next,
     input logic                             client_ctl_frame_end,
     input tx_mode_t                         ctl_client_mode,
     input logic                             ctl_line_prbs_gen_en,
@@ -109,6 +110,10 @@ module acf_ctl_chk
 
   a_apb_request_stable :
   assert property (access |-> $stable(paddr) && $stable(pwrite));
+
+  // RX_SRST shown a cycle ahead to the decoding core
+  a_rx_srst_next :
+  assert property (ctl_rx_srst == $past(ctl_rx_srst_next));
 
   // Slave side of APB4
   a_apb_ready :
@@ -205,6 +210,7 @@ bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
     .irq_mask(u_irq.irq_mask),
     .ctl_tx_srst(ctl_tx_srst),
     .ctl_rx_srst(ctl_rx_srst),
+    .ctl_rx_srst_next(ctl_rx_srst_next),
     .client_ctl_frame_end(client_ctl_frame_end),
     .ctl_client_mode(ctl_client_mode),
     .ctl_line_prbs_gen_en(ctl_line_prbs_gen_en),

@@ -13,6 +13,7 @@ module acf_syn_gen_chk
     input logic       align_gen_primer,
     input gen_write_t gen_upd_write,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic       gen_sched_write_next,
     input logic       gen_sched_block_start
 );
 
@@ -91,6 +92,11 @@ module acf_syn_gen_chk
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n) rx_srst |=> !gen_upd_write.valid)
   else $error("write while the receive path is in reset");
+
+  a_write_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_upd_write.valid == $past(gen_sched_write_next))
+  else $error("write valid differs from the value shown a cycle ahead");
 
   // Block start pulse
   a_block_start :

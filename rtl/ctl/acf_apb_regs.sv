@@ -24,6 +24,7 @@ module acf_apb_regs
     output logic        [  COUNTERS-1:0]              counter_clear,
     output logic                                      tx_srst,
     output logic                                      rx_srst,
+    output logic                                      rx_srst_next,
     output cfg_regs_t                                 cfg,
     output logic                                      irq_mask_write,
     output logic        [     IRQ_W-1:0]              irq_mask_data,
@@ -142,8 +143,11 @@ module acf_apb_regs
     end
   end
 
-  assign tx_srst = ctrl_q.tx_srst;
-  assign rx_srst = ctrl_q.rx_srst;
-  assign cfg     = cfg_q;
+  assign tx_srst      = ctrl_q.tx_srst;
+  assign rx_srst      = ctrl_q.rx_srst;
+  assign cfg          = cfg_q;
+
+  // Show RX_SRST a cycle ahead to the decoding core
+  assign rx_srst_next = ctrl_next.rx_srst;
 
 endmodule

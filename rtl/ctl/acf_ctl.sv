@@ -23,6 +23,7 @@ module acf_ctl
     // Soft resets
     output logic ctl_tx_srst,
     output logic ctl_rx_srst,
+    output logic ctl_rx_srst_next,
 
     // Transmit configuration
     input  logic                       client_ctl_frame_end,
@@ -139,6 +140,7 @@ module acf_ctl
       .counter_clear(counter_clear),
       .tx_srst(ctl_tx_srst),
       .rx_srst(ctl_rx_srst),
+      .rx_srst_next(ctl_rx_srst_next),
       .cfg(cfg),
       .irq_mask_write(irq_mask_write),
       .irq_mask_data(irq_mask_data),

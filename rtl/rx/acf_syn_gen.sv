@@ -10,6 +10,7 @@ module acf_syn_gen
     input  line_word_t align_gen_pair,
     input  logic       align_gen_primer,
     output gen_write_t gen_upd_write,
+    output logic       gen_sched_write_next,
     output logic       gen_sched_block_start
 );
 
@@ -132,6 +133,7 @@ module acf_syn_gen
     end
   end
 
-  assign gen_upd_write.valid = write_q3;
+  assign gen_upd_write.valid  = write_q3;
+  assign gen_sched_write_next = write_q2 & ~rx_srst;
 
 endmodule

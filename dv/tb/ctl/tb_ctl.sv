@@ -63,6 +63,7 @@ module tb_ctl;
   logic irq;
   logic ctl_tx_srst;
   logic ctl_rx_srst;
+  logic ctl_rx_srst_next;
   logic client_ctl_frame_end;
   tx_mode_t ctl_client_mode;
   logic ctl_line_prbs_gen_en;

@@ -26,6 +26,7 @@ module tb_syn_gen;
   logic align_gen_primer;
   gen_write_t gen_upd_write;
   logic gen_sched_block_start;
+  logic gen_sched_write_next;
 
   acf_syn_gen dut (
       .clk                  (clk),
@@ -34,6 +35,7 @@ module tb_syn_gen;
       .align_gen_pair       (align_gen_pair),
       .align_gen_primer     (align_gen_primer),
       .gen_upd_write        (gen_upd_write),
+      .gen_sched_write_next (gen_sched_write_next),
       .gen_sched_block_start(gen_sched_block_start)
   );
 
