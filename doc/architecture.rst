@@ -198,6 +198,10 @@ Ports
      - in
      - 1
      - Receive soft reset, flushes the core while high
+   * - ``rx_srst_next``
+     - in
+     - 1
+     - The value of ``rx_srst`` in the next cycle, from the control unit
    * - ``align_window_pair``
      - in
      - ``line_word_t``
@@ -211,6 +215,11 @@ Ports
      - in
      - ``gen_write_t``
      - Syndromes of words 2k and 2k+1 of the forming set
+   * - ``gen_sched_write_next``
+     - in
+     - 1
+     - The valid bit of ``gen_upd_write`` in the next cycle, from the
+       syndrome generator
    * - ``ctl_core_w``
      - in
      - 3
@@ -839,6 +848,40 @@ lost with its memory), a generator write in it is dropped and a retire scan
 in it gives no result. ``core_ctl_deferred`` is 0 in the cycle after a flush,
 and the core is idle from then on. ``core_ctl_w_in_use`` shows w_m from
 E_m + 1 to E_(m+1), 1 during epoch 1 and 0 while idle.
+
+The flush reaches about 700 flop and RAM pins across the core, so it is decided
+a cycle ahead and registered next to its loads. The scheduler forms
+``sched_core_flush_early`` from ``rx_srst_next``, ``gen_sched_write_next`` and
+the next value of its own running flag, and every unit that uses the flush
+keeps a flop of it (``flush_q``): the scheduler, the update path, the lane read
+mux, both request stages, each of the 128 syndrome queues, the generator
+buffers, the write routing, the retire scanner, the output sequencer, the block
+table, the delay line and each of the 80 flip-map banks. The window memory
+registers two further copies for the closing store and the output merge. Every
+copy resets to low, because ``rx_srst`` is still low in the first cycle after
+the release of ``rst_n``. The flush therefore acts in exactly the cycle given
+above, and no port moves. If you drive the core from a testbench, you must give
+``rx_srst_next`` a cycle before ``rx_srst``. The bound checkers assert both
+promises and compare the registered flush with ``rx_srst`` and the write valid
+in every cycle.
+
+The other wide signals between the units are registered in the same way, from
+a value decided a cycle ahead. The set memories register their clear from the
+flush and the retire event of the next cycle, the flip-map banks register the
+block slot clear, the generator buffers keep their own copy of the forming
+memory, and the update path registers the issue valid and issue cycle. The
+output sequencer gives the read of the next cycle, which the delay line, the
+closing store and the output merge each register, and which the flip map
+registers as a read and an address for each of its 16 rows and as the row and
+column selects of its segments. The decoded set of the slot
+(``sched_upd_slot.decoded``) stays unregistered, because slot 0 takes it from
+the W adopted in its own first cycle E_m, which the control unit does not show
+a cycle ahead. It reaches the lane read mux, which selects one of the seven set
+memories for the 16 lanes, and the four slot registers of the update path. The
+selects inside the output merge stay as they are, because they come from
+registers of the output merge and the flip map. Note that Yosys merges flops with the same
+inputs, so the copies are kept apart only where each sits in a unit that
+``make synth`` maps on its own.
 
 Window memory
 -------------

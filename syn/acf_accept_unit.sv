@@ -44,7 +44,7 @@ module acf_accept_unit
   acf_accept_group u_accept_group (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .sched_core_flush           (sched_core_flush),
+      .sched_core_flush_early     (sched_core_flush),
       .lane_group_valid           (lane_group_valid),
       .lane_out_result            (lane_out_result),
       .lane_group_issue           (lane_group_issue),
@@ -64,7 +64,7 @@ module acf_accept_unit
   acf_accept_rank u_accept_rank (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .sched_core_flush           (sched_core_flush),
+      .sched_core_flush_early     (sched_core_flush),
       .group_rank_valid_q1        (group_rank_valid_q1),
       .group_rank_parity_q1       (group_rank_parity_q1),
       .group_rank_closing_q1      (group_rank_closing_q1),
@@ -98,7 +98,7 @@ module acf_accept_unit
     acf_syn_queue u_syn_queue (
         .clk              (clk),
         .rst_n            (rst_n),
-        .sched_core_flush (sched_core_flush),
+        .sched_core_flush_early(sched_core_flush),
         .accept_queue_port(accept_syn_port[queue]),
         .queue_occ        (syn_queue_occ[queue]),
         .queue_commit     (queue_commit[queue])

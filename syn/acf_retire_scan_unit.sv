@@ -7,12 +7,11 @@ module acf_retire_scan_unit
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
-    input  logic                                        sched_core_flush,
+    input  logic                                        sched_core_flush_early,
     input  set_event_t                                  retire_event,
     input  logic         [SET_MEMS-1:0][CW_PER_SET-1:0] nonzero,
     input  logic         [CW_PER_SET-1:0]               cs_rows,
     input  set_event_t                                  cs_set,
-    output logic         [SET_MEMS-1:0]                 retire_mem_free,
     output scan_result_t                                upd_window_scan
 );
 
@@ -39,12 +38,11 @@ module acf_retire_scan_unit
   acf_retire_scan u_retire_scan (
       .clk             (clk),
       .rst_n           (rst_n),
-      .sched_core_flush(sched_core_flush),
+      .sched_core_flush_early(sched_core_flush_early),
       .sched_upd_retire(sched_upd_retire),
       .mem_nonzero     (mem_nonzero),
       .window_upd_cs_rows(window_upd_cs_rows),
       .window_upd_cs_set(window_upd_cs_set),
-      .retire_mem_free (retire_mem_free),
       .upd_window_scan (upd_window_scan)
   );
 

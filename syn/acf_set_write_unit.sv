@@ -92,9 +92,9 @@ module acf_set_write_unit
   acf_gen_buffer u_gen_buffer (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sched_core_flush (sched_core_flush),
+      .sched_core_flush_early(sched_core_flush),
       .gen_upd_write    (gen_upd_write_q),
-      .sched_upd_forming(forming_q),
+      .sched_upd_forming_early(sched_upd_forming),
       .bank_busy        (bank_busy),
       .gen_bank_write   (gen_bank_write),
       .gen_bank_mem     (gen_bank_mem),
@@ -104,7 +104,7 @@ module acf_set_write_unit
   acf_set_write u_set_write (
       .clk             (clk),
       .rst_n           (rst_n),
-      .sched_core_flush(sched_core_flush),
+      .sched_core_flush_early(sched_core_flush),
       .accept_valid    (accept_valid),
       .accept_issue    (accept_issue),
       .accept_own      (accept_own),
@@ -125,7 +125,7 @@ module acf_set_write_unit
   acf_set_mem u_set_mem (
       .clk           (clk),
       .rst_n         (rst_n),
-      .mem_clear     (mem_clear_q | sched_core_flush),
+      .mem_clear_early(mem_clear_q | sched_core_flush),
       .mem_read_issue(read_issue_q),
       .mem_read_data (mem_read_data),
       .mem_write     (mem_write[0]),

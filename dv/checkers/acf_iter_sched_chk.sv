@@ -10,17 +10,19 @@ module acf_iter_sched_chk
     input logic                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input logic                         rx_srst,
+    input logic                         rx_srst_next,
     // Only the valid bit and the pair index are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input gen_write_t                   gen_upd_write,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         gen_sched_write_next,
     input logic         [      W_W-1:0] ctl_core_w,
     input logic                         sched_core_flush,
     input logic         [SET_SEL_W-1:0] sched_upd_forming,
     input slot_state_t                  sched_upd_slot,
     input set_event_t                   sched_upd_retire,
     input close_event_t                 sched_window_close,
-    input set_event_t                   sched_window_clear,
+    input set_event_t                   sched_window_clear_early,
     input logic         [      W_W-1:0] core_ctl_w_in_use
 );
 
@@ -60,6 +62,14 @@ module acf_iter_sched_chk
   int unsigned                    pass_length;
   logic        [         W_W-1:0] window_limit;
   logic        [         W_W-1:0] window_adopted_q;
+
+  // Take the slot clear as the flip-map banks register it
+  set_event_t sched_window_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sched_window_clear <= '0;
+    else sched_window_clear <= sched_window_clear_early;
+  end
 
   assign slot_start = sched_upd_slot.active && sched_upd_slot.phase == '0;
   assign epoch_start = slot_start && sched_upd_slot.slot == '0;
@@ -233,6 +243,12 @@ module acf_iter_sched_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
       sched_window_close.valid |-> retire_pending_q == '0);
+
+  // Next-cycle RX_SRST and write valid hold their promise, so the flush can be decided early
+  assert property (@(posedge clk) disable iff (!rst_n) rx_srst == $past(rx_srst_next));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_upd_write.valid == $past(gen_sched_write_next));
 
   // Flush empties the schedule
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -407,7 +407,7 @@ endmodule
 bind acf_upd_path acf_upd_path_chk u_upd_path_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .sched_core_flush   (sched_core_flush),
+    .sched_core_flush   (flush_q),
     .sched_upd_slot     (sched_upd_slot),
     .issue_valid        (issue_valid),
     .issue_index        (issue_index),

@@ -15,7 +15,7 @@ module acf_window_mem_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input close_event_t sched_window_close,
     /* verilator lint_on UNUSEDSIGNAL */
-    input set_event_t sched_window_clear,
+    input set_event_t sched_window_clear_early,
     input fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
     input fm_queue_state_t [FM_BANKS-1:0] window_upd_fm_state,
     // Only the control fields of the outputs are checked
@@ -63,6 +63,14 @@ module acf_window_mem_chk
     int first;
     bit second;
   } expected_t;
+
+  // Take the slot clear as the flip-map banks register it
+  set_event_t sched_window_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sched_window_clear <= '0;
+    else sched_window_clear <= sched_window_clear_early;
+  end
 
   // Model the flip-map queues from the ports, the reads and the port rule alone
   // The model is a testbench process, so it uses blocking assignments in order

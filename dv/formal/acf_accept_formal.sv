@@ -7,7 +7,7 @@ module acf_accept_formal
 (
     input logic                                                   clk,
     input logic                                                   rst_n,
-    input logic                                                   sched_core_flush,
+    input logic                                                   sched_core_flush_early,
     input logic                                                   lane_group_valid,
     input dec_result_t     [     LANES-1:0]                       lane_out_result,
     input logic            [ISSUE_IDX_W-1:0]                      lane_group_issue,
@@ -46,7 +46,7 @@ module acf_accept_formal
   acf_accept_group u_accept_group (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .sched_core_flush          (sched_core_flush),
+      .sched_core_flush_early    (sched_core_flush_early),
       .lane_group_valid          (lane_group_valid),
       .lane_out_result           (lane_out_result),
       .lane_group_issue          (lane_group_issue),
@@ -66,7 +66,7 @@ module acf_accept_formal
   acf_accept_rank u_accept_rank (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .sched_core_flush          (sched_core_flush),
+      .sched_core_flush_early    (sched_core_flush_early),
       .group_rank_valid_q1       (group_rank_valid_q1),
       .group_rank_parity_q1      (group_rank_parity_q1),
       .group_rank_closing_q1     (group_rank_closing_q1),
@@ -87,7 +87,7 @@ module acf_accept_formal
     issue_q[1] <= issue_q[0];
   end
 
-  assign accept_valid = rank_accept_valid_q2 && !sched_core_flush;
+  assign accept_valid = rank_accept_valid_q2 && !u_accept_rank.flush_q;
 
   acf_accept u_accept (
       .rank_accept_valid_q2(accept_valid),

@@ -7,7 +7,7 @@ module acf_syn_queue_drain_formal
 (
     input logic                          clk,
     input logic                          rst_n,
-    input logic                          sched_core_flush,
+    input logic                          sched_core_flush_early,
     input syn_port_t [SYN_NEW_MAX-1:0]   accept_queue_port
 );
 
@@ -44,7 +44,7 @@ module acf_syn_queue_drain_formal
   acf_syn_queue dut (
       .clk(clk),
       .rst_n(rst_n),
-      .sched_core_flush(sched_core_flush),
+      .sched_core_flush_early(sched_core_flush_early),
       .accept_queue_port(accept_queue_port),
       .queue_occ(queue_occ),
       .queue_commit(queue_commit)
@@ -53,7 +53,7 @@ module acf_syn_queue_drain_formal
   acf_syn_queue_chk checker_inst (
       .clk(clk),
       .rst_n(rst_n),
-      .sched_core_flush(sched_core_flush),
+      .sched_core_flush(dut.flush_q),
       .accept_queue_port(accept_queue_port),
       .queue_occ(queue_occ),
       .queue_commit(queue_commit)

@@ -7,7 +7,7 @@ module acf_accept_group
 (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
-    input  logic                                                        sched_core_flush,
+    input  logic                                                        sched_core_flush_early,
     input  logic                                                        lane_group_valid,
     input  dec_result_t [      LANES-1:0]                               lane_out_result,
     input  logic        [ISSUE_IDX_W-1:0]                               lane_group_issue,
@@ -23,6 +23,17 @@ module acf_accept_group
     output logic        [      LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1,
     output flip_group_t [       REQS-1:0]                               group_rank_flip_q1
 );
+
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   localparam logic [CW_POS_W-1:0] ROW_OFFSET = CW_POS_W'(ROW_W);
 
@@ -156,7 +167,7 @@ module acf_accept_group
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_rank_valid_q1 <= 1'b0;
-    end else if (sched_core_flush) begin
+    end else if (flush_q) begin
       group_rank_valid_q1 <= 1'b0;
     end else begin
       group_rank_valid_q1 <= lane_group_valid;

@@ -7,7 +7,7 @@ module acf_accept_rank
 (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
-    input  logic                                                         sched_core_flush,
+    input  logic                                                         sched_core_flush_early,
     input  logic                                                         group_rank_valid_q1,
     input  logic                                                         group_rank_parity_q1,
     input  logic                                                         group_rank_closing_q1,
@@ -21,6 +21,17 @@ module acf_accept_rank
     output fm_group_t   [  FM_BANKS-1:0][ FM_NEW_MAX-1:0]                rank_accept_fm_q2,
     output cs_cand_t    [  CS_DEPTH-1:0]                                 rank_accept_cs_q2
 );
+
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   typedef logic [REQS:0] hit_t;
 
@@ -304,7 +315,7 @@ module acf_accept_rank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank_accept_valid_q2 <= 1'b0;
-    end else if (sched_core_flush) begin
+    end else if (flush_q) begin
       rank_accept_valid_q2 <= 1'b0;
     end else begin
       rank_accept_valid_q2 <= group_rank_valid_q1;

@@ -7,7 +7,7 @@ module acf_block_table
 (
     input  logic                                       clk,
     input  logic                                       rst_n,
-    input  logic                                       table_flush,
+    input  logic                                       table_flush_early,
     input  close_event_t                               sched_window_close,
     input  scan_result_t                               upd_window_scan,
     input  logic                                       table_start,
@@ -17,6 +17,17 @@ module acf_block_table
     output logic         [BLOCK_SLOTS-1:0][GAIN_W-1:0] table_waited,
     output block_info_t                                table_read_info
 );
+
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= table_flush_early;
+    end
+  end
 
   localparam logic [GAIN_W-1:0] WAIT_LIMIT = GAIN_W'(CATCHUP_PAIRS);
 
@@ -38,7 +49,7 @@ module acf_block_table
     if (!rst_n) begin
       table_due    <= '0;
       table_waited <= '0;
-    end else if (table_flush) begin
+    end else if (flush_q) begin
       table_due    <= '0;
       table_waited <= '0;
     end else begin
@@ -59,7 +70,7 @@ module acf_block_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       info_q <= '0;
-    end else if (table_flush) begin
+    end else if (flush_q) begin
       info_q <= '0;
     end else if (upd_window_scan.valid) begin
       info_q[upd_window_scan.entry].flag  <= upd_window_scan.flag;

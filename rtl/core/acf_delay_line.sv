@@ -7,18 +7,35 @@ module acf_delay_line
 (
     input  logic                            clk,
     input  logic                            rst_n,
-    input  logic                            delay_flush,
+    input  logic                            delay_flush_early,
     // The pointer counts row pairs itself, so the word index is not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  line_word_t                      align_window_pair,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            align_window_primer,
-    input  logic                            delay_read,
-    input  logic       [DL_ENTRY_IDX_W-1:0] delay_read_entry,
+    input  logic                            delay_read_early,
+    input  logic       [DL_ENTRY_IDX_W-1:0] delay_read_entry_early,
     output logic       [    DL_ENTRY_W-1:0] delay_read_data,
     output logic       [      DL_BANKS-1:0] delay_buffer_valid,
     output logic       [      DL_BANKS-1:0] delay_buffer_load
 );
+
+  logic flush_q;
+  logic delay_read;
+  logic [DL_ENTRY_IDX_W-1:0] delay_read_entry;
+
+  // Register the flush and the read next to their loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q          <= 1'b0;
+      delay_read       <= 1'b0;
+      delay_read_entry <= '0;
+    end else begin
+      flush_q          <= delay_flush_early;
+      delay_read       <= delay_read_early;
+      delay_read_entry <= delay_read_entry_early;
+    end
+  end
 
   logic [DL_PTR_W-1:0] pointer_q;
   logic [DL_PTR_W-1:0] pointer;
@@ -58,7 +75,7 @@ module acf_delay_line
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         delay_buffer_valid[bank] <= 1'b0;
-      end else if (delay_flush) begin
+      end else if (flush_q) begin
         delay_buffer_valid[bank] <= 1'b0;
       end else if (delay_buffer_load[bank]) begin
         delay_buffer_valid[bank] <= 1'b1;

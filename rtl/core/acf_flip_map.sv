@@ -5,26 +5,53 @@ module acf_flip_map
   import acf_core_pkg::*;
   import acf_window_mem_pkg::*;
 (
-    input  logic                                                            clk,
-    input  logic                                                            rst_n,
-    input  logic                                                            map_flush,
-    input  fm_port_t        [  FM_BANKS-1:0][ FM_NEW_MAX-1:0]               upd_window_fm_port,
-    input  set_event_t                                                      sched_window_clear,
+    input logic clk,
+    input logic rst_n,
+    input logic map_flush_early,
+    input fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
+    input set_event_t sched_window_clear_early,
     // The flip map needs only the banks and addresses of the read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  out_read_t                                                       map_read,
+    input out_read_t map_read_early,
     /* verilator lint_on UNUSEDSIGNAL */
-    output fm_queue_state_t [  FM_BANKS-1:0]                                window_upd_fm_state,
-    output logic            [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0]               map_tag_q1,
-    output logic            [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
-    output logic            [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word,
-    output logic            [  FM_BANKS-1:0]                                map_inflight,
-    output logic            [  FM_BANKS-1:0]                                map_ram_en,
-    output logic            [  FM_BANKS-1:0]                                map_ram_we,
-    output logic            [  FM_BANKS-1:0][  FM_ADDR_W-1:0]               map_ram_addr
+    output fm_queue_state_t [FM_BANKS-1:0] window_upd_fm_state,
+    output logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0] map_tag_q1,
+    output logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
+    output logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word,
+    output logic [FM_BANKS-1:0] map_inflight,
+    output logic [FM_BANKS-1:0] map_ram_en,
+    output logic [FM_BANKS-1:0] map_ram_we,
+    output logic [FM_BANKS-1:0][FM_ADDR_W-1:0] map_ram_addr
 );
 
+  // Row and column selects of one slot of a read
+  function automatic logic [FM_ROWS-1:0] row_select_of(input out_pair_t pair);
+    logic [FM_ROWS-1:0] select;
+    for (int row = 0; row < FM_ROWS; row++) select[row] = pair.row == FM_ROW_W'(row);
+    return select;
+  endfunction
+
+  function automatic logic [FM_SEGMENTS-1:0][FM_COLS-1:0] column_select_of(input out_pair_t pair);
+    logic [FM_SEGMENTS-1:0][FM_COLS-1:0] select;
+    for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
+      for (int col = 0; col < FM_COLS; col++) begin
+        select[segment][col] = fm_col(FM_COL_W'(segment), pair.rotate) == FM_COL_W'(col);
+      end
+    end
+    return select;
+  endfunction
+
+  localparam logic [FM_ROWS-1:0] ROW_SELECT_IDLE = row_select_of('0);
+  localparam logic [FM_SEGMENTS-1:0][FM_COLS-1:0] COLUMN_SELECT_IDLE = column_select_of('0);
+
   out_pair_t [PAIR_SLOTS-1:0] read_pair;
+  logic [FM_ROWS-1:0] row_read;
+  logic [FM_ROWS-1:0][FM_ADDR_W-1:0] row_addr;
+  logic read_valid_q;
+  logic [FM_ROWS-1:0] row_read_q;
+  logic [FM_ROWS-1:0][FM_ADDR_W-1:0] row_addr_q;
+  logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select_next;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COLS-1:0] column_select_next;
   logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select;
   logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select_q1;
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COLS-1:0] column_select;
@@ -41,25 +68,42 @@ module acf_flip_map
   logic [FM_BANKS-1:0][FM_SEG_W-1:0] bank_out_forward;
   logic [FM_BANKS-1:0][FM_SEG_W-1:0] bank_ram_rdata;
 
-  assign read_pair[0] = map_read.first;
-  assign read_pair[1] = map_read.second;
+  assign read_pair[0] = map_read_early.first;
+  assign read_pair[1] = map_read_early.second;
 
-  // Give the output read its banks
+  // Give the output read of the next cycle its rows
   always_comb begin
     for (int row = 0; row < FM_ROWS; row++) begin
-      for (int col = 0; col < FM_COLS; col++) begin
-        int bank;
-        bank = row * FM_COLS + col;
-        bank_out_read[bank] = 1'b0;
-        bank_out_addr[bank] = read_pair[0].addr;
-        if (map_read.valid && read_pair[0].valid && read_pair[0].row == FM_ROW_W'(row)) begin
-          bank_out_read[bank] = 1'b1;
-        end else if (map_read.valid && read_pair[1].valid
-                     && read_pair[1].row == FM_ROW_W'(row)) begin
-          bank_out_read[bank] = 1'b1;
-          bank_out_addr[bank] = read_pair[1].addr;
-        end
+      row_read[row] = 1'b0;
+      row_addr[row] = read_pair[0].addr;
+      if (map_read_early.valid && read_pair[0].valid && read_pair[0].row == FM_ROW_W'(row)) begin
+        row_read[row] = 1'b1;
+      end else if (map_read_early.valid && read_pair[1].valid
+                   && read_pair[1].row == FM_ROW_W'(row)) begin
+        row_read[row] = 1'b1;
+        row_addr[row] = read_pair[1].addr;
       end
+    end
+  end
+
+  // Register the read of each row in every cycle, since the banks look up their tags at the
+  // address even without a read. A row register reaches the five banks of its row.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      row_read_q   <= '0;
+      row_addr_q   <= '0;
+    end else begin
+      read_valid_q <= map_read_early.valid;
+      row_read_q   <= row_read;
+      row_addr_q   <= row_addr;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < FM_BANKS; bank++) begin
+      bank_out_read[bank] = row_read_q[bank/FM_COLS];
+      bank_out_addr[bank] = row_addr_q[bank/FM_COLS];
     end
   end
 
@@ -68,38 +112,42 @@ module acf_flip_map
       localparam int unsigned BANK = row * FM_COLS + col;
 
       acf_fm_bank u_bank (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .bank_flush      (map_flush),
-          .bank_port       (upd_window_fm_port[BANK]),
-          .bank_clear      (sched_window_clear.valid),
-          .bank_clear_slot (sched_window_clear.index),
-          .bank_out_read   (bank_out_read[BANK]),
-          .bank_out_addr   (bank_out_addr[BANK]),
-          .bank_state      (window_upd_fm_state[BANK]),
-          .bank_out_tag    (bank_out_tag[BANK]),
-          .bank_out_forward(bank_out_forward[BANK]),
-          .bank_ram_rdata  (bank_ram_rdata[BANK]),
-          .bank_inflight   (map_inflight[BANK]),
-          .bank_ram_en     (map_ram_en[BANK]),
-          .bank_ram_we     (map_ram_we[BANK]),
-          .bank_ram_addr   (map_ram_addr[BANK])
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .bank_flush_early     (map_flush_early),
+          .bank_port            (upd_window_fm_port[BANK]),
+          .bank_clear_early     (sched_window_clear_early.valid),
+          .bank_clear_slot_early(sched_window_clear_early.index),
+          .bank_out_read        (bank_out_read[BANK]),
+          .bank_out_addr        (bank_out_addr[BANK]),
+          .bank_state           (window_upd_fm_state[BANK]),
+          .bank_out_tag         (bank_out_tag[BANK]),
+          .bank_out_forward     (bank_out_forward[BANK]),
+          .bank_ram_rdata       (bank_ram_rdata[BANK]),
+          .bank_inflight        (map_inflight[BANK]),
+          .bank_ram_en          (map_ram_en[BANK]),
+          .bank_ram_we          (map_ram_we[BANK]),
+          .bank_ram_addr        (map_ram_addr[BANK])
       );
     end
   end
 
-  // Decode the row and the column of every segment of each slot
+  // Decode the row and the column of every segment of each slot of the next read
   always_comb begin
     for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
-      for (int row = 0; row < FM_ROWS; row++) begin
-        row_select[slot][row] = read_pair[slot].row == FM_ROW_W'(row);
-      end
-      for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
-        for (int col = 0; col < FM_COLS; col++) begin
-          column_select[slot][segment][col] = fm_col(FM_COL_W'(segment), read_pair[slot].rotate) ==
-              FM_COL_W'(col);
-        end
-      end
+      row_select_next[slot] = row_select_of(read_pair[slot]);
+      column_select_next[slot] = column_select_of(read_pair[slot]);
+    end
+  end
+
+  // Register the selects in every cycle, starting out as those of an idle read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_select    <= {PAIR_SLOTS{ROW_SELECT_IDLE}};
+      column_select <= {PAIR_SLOTS{COLUMN_SELECT_IDLE}};
+    end else begin
+      row_select    <= row_select_next;
+      column_select <= column_select_next;
     end
   end
 
@@ -152,10 +200,12 @@ module acf_flip_map
     end
   end
 
-  // Register the segments
+  // Register the segments, the forward words only for a read
   always_ff @(posedge clk) begin
-    map_tag_q1     <= segment_tag;
-    map_forward_q1 <= segment_forward;
+    map_tag_q1 <= segment_tag;
+    if (read_valid_q) begin
+      map_forward_q1 <= segment_forward;
+    end
   end
 
 endmodule

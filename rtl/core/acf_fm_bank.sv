@@ -7,10 +7,10 @@ module acf_fm_bank
 (
     input  logic                             clk,
     input  logic                             rst_n,
-    input  logic                             bank_flush,
+    input  logic                             bank_flush_early,
     input  fm_port_t        [FM_NEW_MAX-1:0] bank_port,
-    input  logic                             bank_clear,
-    input  logic            [ SET_SEL_W-1:0] bank_clear_slot,
+    input  logic                             bank_clear_early,
+    input  logic            [ SET_SEL_W-1:0] bank_clear_slot_early,
     input  logic                             bank_out_read,
     input  logic            [ FM_ADDR_W-1:0] bank_out_addr,
     output fm_queue_state_t                  bank_state,
@@ -22,6 +22,23 @@ module acf_fm_bank
     output logic                             bank_ram_we,
     output logic            [ FM_ADDR_W-1:0] bank_ram_addr
 );
+
+  logic flush_q;
+  logic clear_q;
+  logic [SET_SEL_W-1:0] clear_slot_q;
+
+  // Register the flush and the slot clear next to their loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q      <= 1'b0;
+      clear_q      <= 1'b0;
+      clear_slot_q <= '0;
+    end else begin
+      flush_q      <= bank_flush_early;
+      clear_q      <= bank_clear_early;
+      clear_slot_q <= bank_clear_slot_early;
+    end
+  end
 
   localparam int unsigned OLDER_DEPTH = FM_Q_DEPTH - 1;
 
@@ -153,7 +170,7 @@ module acf_fm_bank
     if (!rst_n) begin
       occupancy_q  <= '0;
       older_head_q <= '0;
-    end else if (bank_flush) begin
+    end else if (flush_q) begin
       occupancy_q  <= '0;
       older_head_q <= '0;
     end else begin
@@ -182,7 +199,7 @@ module acf_fm_bank
     if (!rst_n) begin
       inflight_valid_q <= 1'b0;
       inflight_held_q  <= 1'b0;
-    end else if (bank_flush) begin
+    end else if (flush_q) begin
       inflight_valid_q <= 1'b0;
       inflight_held_q  <= 1'b0;
     end else if (pop) begin
@@ -215,13 +232,13 @@ module acf_fm_bank
   always_comb begin
     tag_next = tag_q;
     if (rmw_write) tag_next[inflight_addr_q] = 1'b1;
-    if (bank_clear) tag_next = tag_next & ~SLOT_TAGS[bank_clear_slot];
+    if (clear_q) tag_next = tag_next & ~SLOT_TAGS[clear_slot_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q <= '0;
-    end else if (bank_flush) begin
+    end else if (flush_q) begin
       tag_q <= '0;
     end else begin
       tag_q <= tag_next;

@@ -7,17 +7,38 @@ module acf_gen_buffer
 (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    input  logic                                         sched_core_flush,
+    input  logic                                         sched_core_flush_early,
     // The last-pair flag is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  gen_write_t                                   gen_upd_write,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [SET_SEL_W-1:0]                  sched_upd_forming,
+    input  logic        [SET_SEL_W-1:0]                  sched_upd_forming_early,
     input  logic        [ SET_MEMS-1:0][  SET_BANKS-1:0] bank_busy,
     output bank_write_t [SET_BANKS-1:0]                  gen_bank_write,
     output logic        [SET_BANKS-1:0][  SET_SEL_W-1:0] gen_bank_mem,
     output logic        [SET_BANKS-1:0][GEN_COUNT_W-1:0] gen_bank_count
 );
+
+  logic flush_q;
+  logic [SET_SEL_W-1:0] forming_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
+
+  // Keep a copy of the forming memory next to the banks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forming_q <= SET_SEL_W'(1);
+    end else begin
+      forming_q <= sched_upd_forming_early;
+    end
+  end
 
   localparam int unsigned PAIR_BANK_W = SET_BANK_IDX_W - 1;
 
@@ -39,15 +60,14 @@ module acf_gen_buffer
     logic append;
 
     // Pick up this bank's word of the pair
-    assign incoming = gen_upd_write.valid && pair_bank == PAIR_BANK_W'(bank >> 1)
-        && !sched_core_flush;
-    assign incoming_entry.mem = sched_upd_forming;
+    assign incoming = gen_upd_write.valid && pair_bank == PAIR_BANK_W'(bank >> 1) && !flush_q;
+    assign incoming_entry.mem = forming_q;
     assign incoming_entry.word = pair_word;
     assign incoming_entry.delta = (bank % 2 == 1) ? gen_upd_write.syn_odd : gen_upd_write.syn_even;
 
     // Yield the bank to a commit or an own write-back
-    assign head_write = (count_q != '0) && !bank_busy[entry_q[0].mem][bank] && !sched_core_flush;
-    assign direct_write = incoming && (count_q == '0) && !bank_busy[sched_upd_forming][bank];
+    assign head_write = (count_q != '0) && !bank_busy[entry_q[0].mem][bank] && !flush_q;
+    assign direct_write = incoming && (count_q == '0) && !bank_busy[forming_q][bank];
     assign append = incoming && !direct_write;
 
     always_comb begin
@@ -69,7 +89,7 @@ module acf_gen_buffer
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q <= '0;
-      end else if (sched_core_flush) begin
+      end else if (flush_q) begin
         count_q <= '0;
       end else if (append && !head_write) begin
         count_q <= count_q + 1'b1;

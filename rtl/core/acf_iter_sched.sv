@@ -4,21 +4,26 @@ module acf_iter_sched
   import acf_pkg::*;
   import acf_core_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         rx_srst,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           rx_srst,
+    input  logic                           rx_srst_next,
     // Only the valid bit and the pair index are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gen_write_t                   gen_upd_write,
+    input  gen_write_t                     gen_upd_write,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [      W_W-1:0] ctl_core_w,
-    output logic                         sched_core_flush,
-    output logic         [SET_SEL_W-1:0] sched_upd_forming,
-    output slot_state_t                  sched_upd_slot,
-    output set_event_t                   sched_upd_retire,
-    output close_event_t                 sched_window_close,
-    output set_event_t                   sched_window_clear,
-    output logic         [      W_W-1:0] core_ctl_w_in_use
+    input  logic                           gen_sched_write_next,
+    input  logic         [        W_W-1:0] ctl_core_w,
+    output logic                           sched_core_flush_early,
+    output logic         [  SET_SEL_W-1:0] sched_upd_forming_early,
+    output slot_state_t                    sched_upd_slot,
+    output logic                           sched_upd_issue_valid_early,
+    output logic         [ISSUE_IDX_W-1:0] sched_upd_issue_index_early,
+    output set_event_t                     sched_upd_retire,
+    output set_event_t                     sched_upd_retire_early,
+    output close_event_t                   sched_window_close,
+    output set_event_t                     sched_window_clear_early,
+    output logic         [        W_W-1:0] core_ctl_w_in_use
 );
 
   localparam int unsigned EPOCH_LAST = EPOCH_CYCLES - 1;
@@ -62,6 +67,7 @@ module acf_iter_sched
   localparam slot_count_table_t SLOT_COUNT = slot_count_table();
 
   logic running_q;
+  logic flush_q;
   phase_t phase_q;
   logic [EPOCH_COUNT_W-1:0] epoch_count_q;
   set_sel_t epoch_set_q;
@@ -76,6 +82,12 @@ module acf_iter_sched
   set_sel_t slot_offset_q;
 
   logic start;
+  logic running_next;
+  set_sel_t forming_next;
+  phase_t phase_ahead;
+  slot_state_t slot_ahead;
+  logic issue_active_ahead;
+  logic [DEC_SLOT_PHASE_W-1:0] issue_phase_ahead;
   logic epoch_start;
   logic phase_last;
   phase_t phase_next;
@@ -97,14 +109,26 @@ module acf_iter_sched
   close_event_t close_event_next;
   set_event_t clear_event_next;
 
-  // Flush and start
-  assign sched_core_flush = rx_srst | (running_q & ~gen_upd_write.valid);
+  // Start on pair 0 of a generator write
   assign start = ~running_q & ~rx_srst & gen_upd_write.valid & (gen_upd_write.pair == '0);
+
+  // Decide the flush a cycle ahead from the next RX_SRST, write valid and running state
+  assign running_next = ~flush_q & (start | running_q);
+  assign sched_core_flush_early = rx_srst_next | (running_next & ~gen_sched_write_next);
+
+  // Reset to no flush, because RX_SRST is still low in the first cycle after the release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   // Step the epoch phase
   assign epoch_start = running_q & (phase_q == '0);
-  assign phase_last = (phase_q == phase_t'(EPOCH_LAST));
-  assign phase_next = phase_last ? '0 : phase_q + 1'b1;
+  assign phase_last  = (phase_q == phase_t'(EPOCH_LAST));
+  assign phase_next  = phase_last ? '0 : phase_q + 1'b1;
 
   // Adopt W at the epoch start
   always_comb begin
@@ -130,7 +154,7 @@ module acf_iter_sched
       oldest_first_q <= 1'b0;
       retire_first_q <= '0;
       retire_count_q <= '0;
-    end else if (sched_core_flush) begin
+    end else if (flush_q) begin
       running_q      <= 1'b0;
       phase_q        <= '0;
       epoch_count_q  <= '0;
@@ -167,17 +191,25 @@ module acf_iter_sched
   end
 
   // Switch the forming memory after the last write of the previous set
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forming_q <= set_sel_t'(1);
-    end else if (sched_core_flush) begin
-      forming_q <= set_sel_t'(1);
+  always_comb begin
+    forming_next = forming_q;
+    if (flush_q) begin
+      forming_next = set_sel_t'(1);
     end else if (running_q && phase_next == phase_t'(FORMING_SWITCH)) begin
-      forming_q <= set_add(forming_q, set_sel_t'(1));
+      forming_next = set_add(forming_q, set_sel_t'(1));
     end
   end
 
-  assign sched_upd_forming = forming_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forming_q <= set_sel_t'(1);
+    end else begin
+      forming_q <= forming_next;
+    end
+  end
+
+  // The generator buffer keeps its own copy of the forming memory
+  assign sched_upd_forming_early = forming_next;
 
   // Form slot 0 from the window adopted in this cycle
   always_comb begin
@@ -225,7 +257,7 @@ module acf_iter_sched
     if (!rst_n) begin
       slot_q        <= '0;
       slot_offset_q <= '0;
-    end else if (sched_core_flush) begin
+    end else if (flush_q) begin
       slot_q        <= '0;
       slot_offset_q <= '0;
     end else if (running_q) begin
@@ -240,6 +272,30 @@ module acf_iter_sched
 
   // Slot 0 reads in the cycle that adopts W, so its state bypasses the registers there.
   assign sched_upd_slot = epoch_start ? slot_first : slot_q;
+
+  // Find the issue cycle of the next cycle from the next phase and slot. Slot 0 starts at phase
+  // 0 whatever W it adopts, so only its decoded set needs the bypass above.
+  always_comb begin
+    phase_ahead = phase_q;
+    if (flush_q) phase_ahead = '0;
+    else if (start) phase_ahead = phase_t'(START_PHASE + 1);
+    else if (running_q) phase_ahead = phase_next;
+
+    slot_ahead = slot_q;
+    if (flush_q) slot_ahead = '0;
+    else if (running_q) slot_ahead = slot_next;
+
+    issue_active_ahead = slot_ahead.active;
+    issue_phase_ahead  = slot_ahead.phase;
+    if (running_next && phase_ahead == '0) begin
+      issue_active_ahead = 1'b1;
+      issue_phase_ahead  = '0;
+    end
+  end
+
+  assign sched_upd_issue_valid_early = issue_active_ahead && !sched_core_flush_early
+      && issue_phase_ahead < DEC_SLOT_PHASE_W'(ISSUE_CYCLES);
+  assign sched_upd_issue_index_early = issue_phase_ahead[ISSUE_IDX_W-1:0];
 
   // Retire, close and clear events for the next cycle
   always_comb begin
@@ -266,17 +322,19 @@ module acf_iter_sched
     if (!rst_n) begin
       sched_upd_retire   <= '0;
       sched_window_close <= '0;
-      sched_window_clear <= '0;
-    end else if (sched_core_flush || !running_q) begin
+    end else if (flush_q || !running_q) begin
       sched_upd_retire   <= '0;
       sched_window_close <= '0;
-      sched_window_clear <= '0;
     end else begin
       sched_upd_retire   <= retire_event_next;
       sched_window_close <= close_event_next;
-      sched_window_clear <= clear_event_next;
     end
   end
+
+  // Give the retire and clear events a cycle ahead, for the set memories and the flip-map banks
+  // to register next to their loads
+  assign sched_upd_retire_early = (flush_q || !running_q) ? '0 : retire_event_next;
+  assign sched_window_clear_early = (flush_q || !running_q) ? '0 : clear_event_next;
 
   assign core_ctl_w_in_use = window_q;
 

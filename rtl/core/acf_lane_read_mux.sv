@@ -6,7 +6,7 @@ module acf_lane_read_mux
 (
     input  logic                              clk,
     input  logic                              rst_n,
-    input  logic                              sched_core_flush,
+    input  logic                              sched_core_flush_early,
     input  logic                              issue_valid,
     input  logic [ISSUE_IDX_W-1:0]            issue_index,
     input  logic [  SET_SEL_W-1:0]            issue_mem,
@@ -15,6 +15,17 @@ module acf_lane_read_mux
     output logic [ISSUE_IDX_W-1:0]            lane_in_issue_q1,
     output syn_t [      LANES-1:0]            lane_in_syn_q1
 );
+
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   syn_t [LANES-1:0] selected;
 
@@ -31,7 +42,7 @@ module acf_lane_read_mux
     if (!rst_n) begin
       lane_in_valid_q1 <= 1'b0;
     end else begin
-      lane_in_valid_q1 <= issue_valid & ~sched_core_flush;
+      lane_in_valid_q1 <= issue_valid & ~flush_q;
     end
   end
 

@@ -7,14 +7,25 @@ module acf_out_seq
 (
     input  logic                                       clk,
     input  logic                                       rst_n,
-    input  logic                                       seq_flush,
+    input  logic                                       seq_flush_early,
     input  close_event_t                               sched_window_close,
     input  logic         [BLOCK_SLOTS-1:0]             table_due,
     input  logic         [BLOCK_SLOTS-1:0][GAIN_W-1:0] table_waited,
     output logic                                       seq_start,
     output logic         [  SET_SEL_W-1:0]             seq_start_slot,
-    output out_read_t                                  seq_read_q
+    output out_read_t                                  seq_read_early
 );
+
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= seq_flush_early;
+    end
+  end
 
   localparam logic [GAIN_W-1:0] GAIN_LIMIT = GAIN_W'(CATCHUP_PAIRS);
   localparam logic [DL_PTR_W-1:0] FIRST_BASE = DL_PTR_W'(BLOCK_PTR_STEP);
@@ -123,7 +134,7 @@ module acf_out_seq
       adjusting_q  <= 1'b0;
       next_slot_q  <= SET_SEL_W'(1);
       next_base_q  <= FIRST_BASE;
-    end else if (seq_flush) begin
+    end else if (flush_q) begin
       active_q     <= 1'b0;
       slot_q       <= '0;
       base_q       <= '0;
@@ -156,15 +167,7 @@ module acf_out_seq
     end
   end
 
-  // Register the read for the next cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_read_q <= '0;
-    end else if (seq_flush) begin
-      seq_read_q <= '0;
-    end else begin
-      seq_read_q <= read_next;
-    end
-  end
+  // Give the read of the next cycle to the units, which each register it next to their loads
+  assign seq_read_early = flush_q ? '0 : read_next;
 
 endmodule

@@ -7,28 +7,36 @@ module acf_retire_scan
 (
     input  logic                                          clk,
     input  logic                                          rst_n,
-    input  logic                                          sched_core_flush,
+    input  logic                                          sched_core_flush_early,
     input  set_event_t                                    sched_upd_retire,
     input  logic         [  SET_MEMS-1:0][CW_PER_SET-1:0] mem_nonzero,
     input  logic         [CW_PER_SET-1:0]                 window_upd_cs_rows,
     input  set_event_t                                    window_upd_cs_set,
-    output logic         [  SET_MEMS-1:0]                 retire_mem_free,
     output scan_result_t                                  upd_window_scan
 );
+
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   logic [CW_PER_SET-1:0] scanned;
   logic [CW_PER_SET-1:0] counted;
   logic [SCAN_COUNT_W-1:0] nonzero_count;
   scan_result_t scan_next;
 
-  // Select the retiring set and free it at the end of the cycle
+  // Select the retiring set, which the update path clears at the end of the cycle
   always_comb begin
     scanned = '0;
-    retire_mem_free = '0;
     for (int mem = 0; mem < SET_MEMS; mem++) begin
       if (sched_upd_retire.valid && sched_upd_retire.index == SET_SEL_W'(mem)) begin
         scanned = mem_nonzero[mem];
-        retire_mem_free[mem] = 1'b1;
       end
     end
   end
@@ -58,7 +66,7 @@ module acf_retire_scan
 
   always_comb begin
     scan_next       = '0;
-    scan_next.valid = sched_upd_retire.valid && !sched_core_flush;
+    scan_next.valid = sched_upd_retire.valid && !flush_q;
     scan_next.entry = sched_upd_retire.index;
     scan_next.flag  = (counted != '0);
     scan_next.count = nonzero_count;

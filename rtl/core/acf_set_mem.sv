@@ -7,12 +7,23 @@ module acf_set_mem
 (
     input  logic                                            clk,
     input  logic                                            rst_n,
-    input  logic                                            mem_clear,
+    input  logic                                            mem_clear_early,
     input  logic        [   ISSUE_IDX_W-1:0]                mem_read_issue,
     output syn_t        [         LANES-1:0]                mem_read_data,
     input  bank_write_t [     SET_BANKS-1:0]                mem_write,
     output logic        [SET_BANK_WORDS-1:0][SET_BANKS-1:0] mem_nonzero
 );
+
+  logic clear_q;
+
+  // Register the clear next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= mem_clear_early;
+    end
+  end
 
   localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
 
@@ -59,7 +70,7 @@ module acf_set_mem
         if (!rst_n) begin
           word_valid_q[bank][word]   <= 1'b0;
           word_nonzero_q[bank][word] <= 1'b0;
-        end else if (mem_clear) begin
+        end else if (clear_q) begin
           word_valid_q[bank][word]   <= 1'b0;
           word_nonzero_q[bank][word] <= 1'b0;
         end else if (selected) begin

@@ -7,7 +7,7 @@ module acf_set_write
 (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    input  logic                                         sched_core_flush,
+    input  logic                                         sched_core_flush_early,
     input  logic                                         accept_valid,
     input  logic        [ISSUE_IDX_W-1:0]                accept_issue,
     input  own_write_t  [      LANES-1:0]                accept_own,
@@ -23,6 +23,17 @@ module acf_set_write
     output logic        [   SET_MEMS-1:0][SET_BANKS-1:0] bank_busy,
     output bank_write_t [   SET_MEMS-1:0][SET_BANKS-1:0] mem_write
 );
+
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
 
@@ -56,7 +67,7 @@ module acf_set_write
   // Spread the lanes over the banks of their issue cycle
   always_comb begin
     for (int bank = 0; bank < SET_BANKS; bank++) begin
-      own_bank_write[bank].valid = own_valid_q1[bank%LANES] && !sched_core_flush
+      own_bank_write[bank].valid = own_valid_q1[bank%LANES] && !flush_q
           && QUARTER_W'(bank / LANES) == own_issue_q1[QUARTER_W-1:0];
       own_bank_write[bank].word = own_issue_q1[ISSUE_IDX_W-1:QUARTER_W];
       own_bank_write[bank].delta = own_delta_q1[bank%LANES];

@@ -7,11 +7,22 @@ module acf_syn_queue
 (
     input  logic                            clk,
     input  logic                            rst_n,
-    input  logic                            sched_core_flush,
+    input  logic                            sched_core_flush_early,
     input  syn_port_t   [  SYN_NEW_MAX-1:0] accept_queue_port,
     output logic        [SYN_Q_COUNT_W-1:0] queue_occ,
     output bank_write_t                     queue_commit
 );
+
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   localparam int unsigned FRESH_W = $clog2(SYN_NEW_MAX);
 
@@ -30,7 +41,7 @@ module acf_syn_queue
 
   always_comb begin
     queue_commit = '0;
-    if (pop && !sched_core_flush) begin
+    if (pop && !flush_q) begin
       queue_commit.valid = 1'b1;
       queue_commit.word  = entry_q[0].word;
       queue_commit.delta = entry_q[0].delta;
@@ -66,7 +77,7 @@ module acf_syn_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occ_q <= '0;
-    end else if (sched_core_flush) begin
+    end else if (flush_q) begin
       occ_q <= '0;
     end else begin
       occ_q <= base + appended;

@@ -5,24 +5,27 @@ module acf_upd_path
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  gen_write_t                                       gen_upd_write,
-    input  logic                                             sched_core_flush,
-    input  logic            [ SET_SEL_W-1:0]                 sched_upd_forming,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  gen_write_t                                        gen_upd_write,
+    input  logic                                              sched_core_flush_early,
+    input  logic            [  SET_SEL_W-1:0]                 sched_upd_forming_early,
     // The slot number itself is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_state_t                                      sched_upd_slot,
+    input  slot_state_t                                       sched_upd_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  set_event_t                                       sched_upd_retire,
-    input  fm_queue_state_t [  FM_BANKS-1:0]                 window_upd_fm_state,
-    output fm_port_t        [  FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
-    input  logic            [CS_COUNT_W-1:0]                 window_upd_cs_free,
-    output cs_port_t        [  CS_DEPTH-1:0]                 upd_window_cs_port,
-    input  logic            [CW_PER_SET-1:0]                 window_upd_cs_rows,
-    input  set_event_t                                       window_upd_cs_set,
-    output scan_result_t                                     upd_window_scan,
-    output logic            [DEFERRED_W-1:0]                 core_ctl_deferred
+    input  logic                                              sched_upd_issue_valid_early,
+    input  logic            [ISSUE_IDX_W-1:0]                 sched_upd_issue_index_early,
+    input  set_event_t                                        sched_upd_retire,
+    input  set_event_t                                        sched_upd_retire_early,
+    input  fm_queue_state_t [   FM_BANKS-1:0]                 window_upd_fm_state,
+    output fm_port_t        [   FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
+    input  logic            [ CS_COUNT_W-1:0]                 window_upd_cs_free,
+    output cs_port_t        [   CS_DEPTH-1:0]                 upd_window_cs_port,
+    input  logic            [ CW_PER_SET-1:0]                 window_upd_cs_rows,
+    input  set_event_t                                        window_upd_cs_set,
+    output scan_result_t                                      upd_window_scan,
+    output logic            [ DEFERRED_W-1:0]                 core_ctl_deferred
 );
 
   localparam int unsigned PIPE_LAST = ACCEPT_DELAY;
@@ -43,8 +46,7 @@ module acf_upd_path
   syn_t [SET_MEMS-1:0][LANES-1:0] mem_read_data;
   bank_write_t [SET_MEMS-1:0][SET_BANKS-1:0] mem_write;
   logic [SET_MEMS-1:0][CW_PER_SET-1:0] mem_nonzero;
-  logic [SET_MEMS-1:0] mem_clear;
-  logic [SET_MEMS-1:0] retire_mem_free;
+  logic [SET_MEMS-1:0] mem_clear_early;
   logic [SET_MEMS-1:0][SET_BANKS-1:0] bank_busy;
   // Write sources by memory, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -105,6 +107,16 @@ module acf_upd_path
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [DEFERRED_W-1:0] deferred_count;
+  logic flush_q;
+
+  // Register the core flush for the issue and acceptance gates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   // Hold the slot state for acceptance and commits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,37 +133,45 @@ module acf_upd_path
     end
   end
 
-  // Issue 16 codewords per cycle in the first 40 cycles of a slot
-  assign issue_valid = sched_upd_slot.active
-      && sched_upd_slot.phase < DEC_SLOT_PHASE_W'(ISSUE_CYCLES) && !sched_core_flush;
-  assign issue_index = sched_upd_slot.phase[ISSUE_IDX_W-1:0];
+  // Issue 16 codewords per cycle in the first 40 cycles of a slot, registered next to the set
+  // memories and the lane read mux
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+      issue_index <= '0;
+    end else begin
+      issue_valid <= sched_upd_issue_valid_early;
+      issue_index <= sched_upd_issue_index_early;
+    end
+  end
 
-  // Set memories
+  // Set memories, cleared a cycle after a flush or a retire event decided here
   for (genvar mem = 0; mem < SET_MEMS; mem++) begin : g_mem
-    assign mem_clear[mem] = sched_core_flush | retire_mem_free[mem];
+    assign mem_clear_early[mem] = sched_core_flush_early
+        | (sched_upd_retire_early.valid && sched_upd_retire_early.index == SET_SEL_W'(mem));
 
     acf_set_mem u_set_mem (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .mem_clear     (mem_clear[mem]),
-        .mem_read_issue(issue_index),
-        .mem_read_data (mem_read_data[mem]),
-        .mem_write     (mem_write[mem]),
-        .mem_nonzero   (mem_nonzero[mem])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .mem_clear_early(mem_clear_early[mem]),
+        .mem_read_issue (issue_index),
+        .mem_read_data  (mem_read_data[mem]),
+        .mem_write      (mem_write[mem]),
+        .mem_nonzero    (mem_nonzero[mem])
     );
   end
 
   acf_lane_read_mux u_lane_read_mux (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .sched_core_flush(sched_core_flush),
-      .issue_valid     (issue_valid),
-      .issue_index     (issue_index),
-      .issue_mem       (sched_upd_slot.decoded),
-      .mem_read_data   (mem_read_data),
-      .lane_in_valid_q1(lane_in_valid_q1),
-      .lane_in_issue_q1(lane_in_issue_q1),
-      .lane_in_syn_q1  (lane_in_syn_q1)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_core_flush_early(sched_core_flush_early),
+      .issue_valid           (issue_valid),
+      .issue_index           (issue_index),
+      .issue_mem             (sched_upd_slot.decoded),
+      .mem_read_data         (mem_read_data),
+      .lane_in_valid_q1      (lane_in_valid_q1),
+      .lane_in_issue_q1      (lane_in_issue_q1),
+      .lane_in_syn_q1        (lane_in_syn_q1)
   );
 
   // Decoder lanes
@@ -175,7 +195,7 @@ module acf_upd_path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_valid_q <= '0;
-    end else if (sched_core_flush) begin
+    end else if (flush_q) begin
       pipe_valid_q <= '0;
     end else begin
       pipe_valid_q <= {pipe_valid_q[PIPE_LAST-1:2], lane_in_valid_q1};
@@ -205,12 +225,12 @@ module acf_upd_path
   end
 
   // Form groups from the lane results
-  assign lane_group_valid = pipe_valid_q[LANE_OUT] && (&lane_out_valid) && !sched_core_flush;
+  assign lane_group_valid = pipe_valid_q[LANE_OUT] && (&lane_out_valid) && !flush_q;
 
   acf_accept_group u_accept_group (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .sched_core_flush          (sched_core_flush),
+      .sched_core_flush_early    (sched_core_flush_early),
       .lane_group_valid          (lane_group_valid),
       .lane_out_result           (lane_out_result),
       .lane_group_issue          (pipe_issue_q[LANE_OUT]),
@@ -231,7 +251,7 @@ module acf_upd_path
   acf_accept_rank u_accept_rank (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .sched_core_flush          (sched_core_flush),
+      .sched_core_flush_early    (sched_core_flush_early),
       .group_rank_valid_q1       (group_rank_valid_q1),
       .group_rank_parity_q1      (group_rank_parity_q1),
       .group_rank_closing_q1     (group_rank_closing_q1),
@@ -246,7 +266,7 @@ module acf_upd_path
       .rank_accept_cs_q2         (rank_accept_cs_q2)
   );
 
-  assign accept_valid = rank_accept_valid_q2 && !sched_core_flush;
+  assign accept_valid = rank_accept_valid_q2 && !flush_q;
   assign accept_issue = pipe_issue_q[PIPE_LAST];
 
   // Compare ranks with the queue room and select
@@ -273,60 +293,59 @@ module acf_upd_path
   // Backward and forward syndrome queues
   for (genvar queue = 0; queue < SYN_QUEUES; queue++) begin : g_queue
     acf_syn_queue u_syn_queue (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .sched_core_flush (sched_core_flush),
-        .accept_queue_port(accept_syn_port[queue]),
-        .queue_occ        (syn_queue_occ[queue]),
-        .queue_commit     (queue_commit[queue/SET_BANKS][queue%SET_BANKS])
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .sched_core_flush_early(sched_core_flush_early),
+        .accept_queue_port     (accept_syn_port[queue]),
+        .queue_occ             (syn_queue_occ[queue]),
+        .queue_commit          (queue_commit[queue/SET_BANKS][queue%SET_BANKS])
     );
   end
 
   // Generator buffers
   acf_gen_buffer u_gen_buffer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .sched_core_flush (sched_core_flush),
-      .gen_upd_write    (gen_upd_write),
-      .sched_upd_forming(sched_upd_forming),
-      .bank_busy        (bank_busy),
-      .gen_bank_write   (gen_bank_write),
-      .gen_bank_mem     (gen_bank_mem),
-      .gen_bank_count   (gen_bank_count)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sched_core_flush_early (sched_core_flush_early),
+      .gen_upd_write          (gen_upd_write),
+      .sched_upd_forming_early(sched_upd_forming_early),
+      .bank_busy              (bank_busy),
+      .gen_bank_write         (gen_bank_write),
+      .gen_bank_mem           (gen_bank_mem),
+      .gen_bank_count         (gen_bank_count)
   );
 
   // Route own write-backs, commits and generator words to the banks
   acf_set_write u_set_write (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .sched_core_flush(sched_core_flush),
-      .accept_valid    (accept_valid),
-      .accept_issue    (accept_issue),
-      .accept_own      (accept_own),
-      .slot_decoded    (decoded_q),
-      .slot_forward    (forward_q),
-      .slot_backward   (backward_q),
-      .queue_commit    (queue_commit),
-      .gen_bank_write  (gen_bank_write),
-      .gen_bank_mem    (gen_bank_mem),
-      .own_hit         (own_hit),
-      .forward_hit     (forward_hit),
-      .backward_hit    (backward_hit),
-      .bank_busy       (bank_busy),
-      .mem_write       (mem_write)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_core_flush_early(sched_core_flush_early),
+      .accept_valid          (accept_valid),
+      .accept_issue          (accept_issue),
+      .accept_own            (accept_own),
+      .slot_decoded          (decoded_q),
+      .slot_forward          (forward_q),
+      .slot_backward         (backward_q),
+      .queue_commit          (queue_commit),
+      .gen_bank_write        (gen_bank_write),
+      .gen_bank_mem          (gen_bank_mem),
+      .own_hit               (own_hit),
+      .forward_hit           (forward_hit),
+      .backward_hit          (backward_hit),
+      .bank_busy             (bank_busy),
+      .mem_write             (mem_write)
   );
 
   // Retire scanner
   acf_retire_scan u_retire_scan (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .sched_core_flush  (sched_core_flush),
-      .sched_upd_retire  (sched_upd_retire),
-      .mem_nonzero       (mem_nonzero),
-      .window_upd_cs_rows(window_upd_cs_rows),
-      .window_upd_cs_set (window_upd_cs_set),
-      .retire_mem_free   (retire_mem_free),
-      .upd_window_scan   (upd_window_scan)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_core_flush_early(sched_core_flush_early),
+      .sched_upd_retire      (sched_upd_retire),
+      .mem_nonzero           (mem_nonzero),
+      .window_upd_cs_rows    (window_upd_cs_rows),
+      .window_upd_cs_set     (window_upd_cs_set),
+      .upd_window_scan       (upd_window_scan)
   );
 
   // Count deferred lanes for the next cycle

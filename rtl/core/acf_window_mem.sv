@@ -10,9 +10,9 @@ module acf_window_mem
     input  line_word_t                                           align_window_pair,
     input  logic                                                 align_window_primer,
     input  logic                                                 ctl_window_fec_bypass,
-    input  logic                                                 sched_core_flush,
+    input  logic                                                 sched_core_flush_early,
     input  close_event_t                                         sched_window_close,
-    input  set_event_t                                           sched_window_clear,
+    input  set_event_t                                           sched_window_clear_early,
     input  fm_port_t        [      FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
     input  scan_result_t                                         upd_window_scan,
     output fm_queue_state_t [      FM_BANKS-1:0]                 window_upd_fm_state,
@@ -29,7 +29,9 @@ module acf_window_mem
     output logic            [UNCORR_COUNT_W-1:0]                 core_ctl_uncorr_count
 );
 
-  out_read_t read_q;
+  out_read_t seq_read_early;
+  out_read_t store_read_q;
+  out_read_t merge_read_q;
   logic seq_rst_n;
   logic table_rst_n;
   logic delay_rst_n;
@@ -47,6 +49,8 @@ module acf_window_mem
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word;
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1;
   logic store_rst_n;
+  logic store_flush_q;
+  logic merge_flush_q;
 
   // These show the buffer and bank state to the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -99,20 +103,20 @@ module acf_window_mem
   acf_out_seq u_out_seq (
       .clk               (clk),
       .rst_n             (seq_rst_n),
-      .seq_flush         (sched_core_flush),
+      .seq_flush_early   (sched_core_flush_early),
       .sched_window_close(sched_window_close),
       .table_due         (table_due),
       .table_waited      (table_waited),
       .seq_start         (seq_start),
       .seq_start_slot    (seq_start_slot),
-      .seq_read_q        (read_q)
+      .seq_read_early    (seq_read_early)
   );
 
   // Due blocks, flags and counts
   acf_block_table u_block_table (
       .clk               (clk),
       .rst_n             (table_rst_n),
-      .table_flush       (sched_core_flush),
+      .table_flush_early (sched_core_flush_early),
       .sched_window_close(sched_window_close),
       .upd_window_scan   (upd_window_scan),
       .table_start       (seq_start),
@@ -125,44 +129,66 @@ module acf_window_mem
 
   // Raw row pairs
   acf_delay_line u_delay_line (
-      .clk                (clk),
-      .rst_n              (delay_rst_n),
-      .delay_flush        (sched_core_flush),
-      .align_window_pair  (align_window_pair),
-      .align_window_primer(align_window_primer),
-      .delay_read         (read_q.dl_read),
-      .delay_read_entry   (read_q.dl_entry),
-      .delay_read_data    (delay_read_data),
-      .delay_buffer_valid (delay_buffer_valid),
-      .delay_buffer_load  (delay_buffer_load)
+      .clk                   (clk),
+      .rst_n                 (delay_rst_n),
+      .delay_flush_early     (sched_core_flush_early),
+      .align_window_pair     (align_window_pair),
+      .align_window_primer   (align_window_primer),
+      .delay_read_early      (seq_read_early.dl_read),
+      .delay_read_entry_early(seq_read_early.dl_entry),
+      .delay_read_data       (delay_read_data),
+      .delay_buffer_valid    (delay_buffer_valid),
+      .delay_buffer_load     (delay_buffer_load)
   );
 
   // Flip-map queues, RAMs and tags
   acf_flip_map u_flip_map (
-      .clk                (clk),
-      .rst_n              (map_rst_n),
-      .map_flush          (sched_core_flush),
-      .upd_window_fm_port (upd_window_fm_port),
-      .sched_window_clear (sched_window_clear),
-      .map_read           (read_q),
-      .window_upd_fm_state(window_upd_fm_state),
-      .map_tag_q1         (map_tag_q1),
-      .map_forward_q1     (map_forward_q1),
-      .map_ram_word       (map_ram_word),
-      .map_inflight       (map_inflight),
-      .map_ram_en         (map_ram_en),
-      .map_ram_we         (map_ram_we),
-      .map_ram_addr       (map_ram_addr)
+      .clk                     (clk),
+      .rst_n                   (map_rst_n),
+      .map_flush_early         (sched_core_flush_early),
+      .upd_window_fm_port      (upd_window_fm_port),
+      .sched_window_clear_early(sched_window_clear_early),
+      .map_read_early          (seq_read_early),
+      .window_upd_fm_state     (window_upd_fm_state),
+      .map_tag_q1              (map_tag_q1),
+      .map_forward_q1          (map_forward_q1),
+      .map_ram_word            (map_ram_word),
+      .map_inflight            (map_inflight),
+      .map_ram_en              (map_ram_en),
+      .map_ram_we              (map_ram_we),
+      .map_ram_addr            (map_ram_addr)
   );
+
+  // Register the flush and the read for the closing store and the output merge, each on its
+  // own reset. The reads load in every cycle, so an idle cycle clears them.
+  always_ff @(posedge clk or negedge store_rst_n) begin
+    if (!store_rst_n) begin
+      store_flush_q <= 1'b0;
+      store_read_q  <= '0;
+    end else begin
+      store_flush_q <= sched_core_flush_early;
+      store_read_q  <= seq_read_early;
+    end
+  end
+
+  always_ff @(posedge clk or negedge merge_rst_n) begin
+    if (!merge_rst_n) begin
+      merge_flush_q <= 1'b0;
+      merge_read_q  <= '0;
+    end else begin
+      merge_flush_q <= sched_core_flush_early;
+      merge_read_q  <= seq_read_early;
+    end
+  end
 
   // Closing flips kept apart from the flip map
   acf_close_store u_close_store (
       .clk               (clk),
       .rst_n             (store_rst_n),
-      .store_flush       (sched_core_flush),
+      .store_flush       (store_flush_q),
       .sched_window_close(sched_window_close),
       .upd_window_cs_port(upd_window_cs_port),
-      .store_read        (read_q),
+      .store_read        (store_read_q),
       .window_upd_cs_free(window_upd_cs_free),
       .window_upd_cs_rows(window_upd_cs_rows),
       .window_upd_cs_set (window_upd_cs_set),
@@ -173,8 +199,8 @@ module acf_window_mem
   acf_out_merge u_out_merge (
       .clk                      (clk),
       .rst_n                    (merge_rst_n),
-      .merge_flush              (sched_core_flush),
-      .merge_read               (read_q),
+      .merge_flush              (merge_flush_q),
+      .merge_read               (merge_read_q),
       .ctl_window_fec_bypass    (ctl_window_fec_bypass),
       .delay_read_data          (delay_read_data),
       .map_tag_q1               (map_tag_q1),

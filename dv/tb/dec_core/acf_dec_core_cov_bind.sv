@@ -6,7 +6,7 @@ bind acf_dec_core acf_dec_core_cov u_dec_core_cov (
     .rx_srst                  (rx_srst),
     .align_window_pair        (align_window_pair),
     .align_window_primer      (align_window_primer),
-    .sched_core_flush         (sched_core_flush),
+    .sched_core_flush         (u_iter_sched.flush_q),
     .sched_upd_slot           (sched_upd_slot),
     .sched_window_close       (sched_window_close),
     .core_ctl_w_in_use        (core_ctl_w_in_use),

@@ -7,7 +7,7 @@ bind acf_dec_core acf_syn_inv_chk u_syn_inv_chk (
     .align_window_primer(align_window_primer),
     .ctl_window_fec_bypass(ctl_window_fec_bypass),
     .gen_upd_write(gen_upd_write),
-    .sched_core_flush(sched_core_flush),
+    .sched_core_flush(u_iter_sched.flush_q),
     .sched_upd_slot(sched_upd_slot),
     .lane_out_valid(u_upd_path.lane_out_valid),
     .lane_out_result(u_upd_path.lane_out_result),
@@ -21,7 +21,15 @@ bind acf_dec_core acf_syn_inv_chk u_syn_inv_chk (
     .accept_syn_port(u_upd_path.accept_syn_port),
     .queue_commit(u_upd_path.queue_commit),
     .mem_write(u_upd_path.mem_write),
-    .mem_clear(u_upd_path.mem_clear),
+    .mem_clear({
+      u_upd_path.g_mem[6].u_set_mem.clear_q,
+      u_upd_path.g_mem[5].u_set_mem.clear_q,
+      u_upd_path.g_mem[4].u_set_mem.clear_q,
+      u_upd_path.g_mem[3].u_set_mem.clear_q,
+      u_upd_path.g_mem[2].u_set_mem.clear_q,
+      u_upd_path.g_mem[1].u_set_mem.clear_q,
+      u_upd_path.g_mem[0].u_set_mem.clear_q
+    }),
     .gen_bank_write(u_upd_path.gen_bank_write),
     .gen_bank_mem(u_upd_path.gen_bank_mem),
     .set_word({

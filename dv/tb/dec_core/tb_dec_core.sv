@@ -46,9 +46,11 @@ module tb_dec_core;
   logic rst_n;
   logic gen_rst_n;
   logic rx_srst;
+  logic rx_srst_next;
   line_word_t align_pair;
   logic align_primer;
   gen_write_t gen_upd_write;
+  logic gen_sched_write_next;
   logic gen_sched_block_start;
   logic [W_W-1:0] ctl_core_w;
   logic ctl_window_fec_bypass;
@@ -76,6 +78,7 @@ module tb_dec_core;
       .align_gen_pair       (align_pair),
       .align_gen_primer     (align_primer),
       .gen_upd_write        (gen_upd_write),
+      .gen_sched_write_next (gen_sched_write_next),
       .gen_sched_block_start(gen_sched_block_start)
   );
 
@@ -83,9 +86,11 @@ module tb_dec_core;
       .clk                      (clk),
       .rst_n                    (rst_n),
       .rx_srst                  (rx_srst),
+      .rx_srst_next             (rx_srst_next),
       .align_window_pair        (align_pair),
       .align_window_primer      (align_primer),
       .gen_upd_write            (gen_upd_write),
+      .gen_sched_write_next     (gen_sched_write_next),
       .ctl_core_w               (ctl_core_w),
       .ctl_window_fec_bypass    (ctl_window_fec_bypass),
       .window_deframer_word     (window_deframer_word),
@@ -277,6 +282,19 @@ module tb_dec_core;
     end
   endfunction
 
+  // RX_SRST of step n by the break plan. The core takes RX_SRST a cycle ahead, as the control
+  // unit gives it, so the step after the current one is looked up before it is driven.
+  function automatic bit srst_at(test_config_t config_value, int next_break, longint frame_base,
+                                 longint n);
+    int frame;
+    int k;
+    if (n < 0 || next_break >= config_value.break_frame.size()) return 0;
+    frame = int'(n / WORDS_PER_FRAME);
+    k = int'(n % WORDS_PER_FRAME);
+    return frame == int'(frame_base) + config_value.break_frame[next_break] &&
+        k == config_value.break_pair[next_break] && config_value.break_by_srst[next_break];
+  endfunction
+
   // Encode, corrupt and drive one stream, comparing every cycle
   task automatic run(test_config_t config_value);
     acf_rx_random random;
@@ -438,6 +456,7 @@ module tb_dec_core;
       end
 
       rx_srst <= in.srst;
+      rx_srst_next <= srst_at(config_value, next_break, frame_base, n + 1);
       align_pair <= in.pair;
       align_primer <= in.primer;
       ctl_core_w <= W_W'(in.w);
@@ -497,6 +516,7 @@ module tb_dec_core;
 
     rst_n = 1'b0;
     rx_srst = 1'b0;
+    rx_srst_next = 1'b0;
     align_pair = '0;
     align_primer = 1'b0;
     ctl_core_w = W_W'(2);

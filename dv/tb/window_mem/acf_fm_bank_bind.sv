@@ -3,10 +3,10 @@
 bind acf_fm_bank acf_fm_bank_chk u_fm_bank_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .bank_flush      (bank_flush),
+    .bank_flush      (flush_q),
     .bank_port       (bank_port),
-    .bank_clear      (bank_clear),
-    .bank_clear_slot (bank_clear_slot),
+    .bank_clear      (clear_q),
+    .bank_clear_slot (clear_slot_q),
     .bank_out_read   (bank_out_read),
     .bank_out_addr   (bank_out_addr),
     .bank_state      (bank_state),

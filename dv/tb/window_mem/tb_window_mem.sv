@@ -18,9 +18,9 @@ module tb_window_mem;
   line_word_t align_window_pair;
   logic align_window_primer;
   logic ctl_window_fec_bypass;
-  logic sched_core_flush;
+  logic sched_core_flush_early;
   close_event_t sched_window_close;
-  set_event_t sched_window_clear;
+  set_event_t sched_window_clear_early;
   fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port;
   scan_result_t upd_window_scan;
   fm_queue_state_t [FM_BANKS-1:0] window_upd_fm_state;
@@ -38,9 +38,9 @@ module tb_window_mem;
       .align_window_pair        (align_window_pair),
       .align_window_primer      (align_window_primer),
       .ctl_window_fec_bypass    (ctl_window_fec_bypass),
-      .sched_core_flush         (sched_core_flush),
+      .sched_core_flush_early   (sched_core_flush_early),
       .sched_window_close       (sched_window_close),
-      .sched_window_clear       (sched_window_clear),
+      .sched_window_clear_early (sched_window_clear_early),
       .upd_window_fm_port       (upd_window_fm_port),
       .upd_window_scan          (upd_window_scan),
       .window_upd_fm_state      (window_upd_fm_state),
@@ -221,18 +221,19 @@ module tb_window_mem;
         sent_data[(frames_sent-1)*WORDS_PER_FRAME+longint'(k)] = line_data;
         @(negedge clk);
         sched_window_close <= '0;
-        sched_window_clear <= '0;
-        sched_core_flush <= 1'b0;
+        sched_window_clear_early <= '0;
+        sched_core_flush_early <= 1'b0;
         align_window_pair.valid <= 1'b1;
         align_window_pair.sof <= k == 0;
         align_window_pair.word <= WORD_IDX_W'(k);
         align_window_pair.data <= line_data;
         align_window_primer <= frame == 0;
 
-        // Clear the slot of the block that opens, then open it
-        if (k == 0 && frame >= FIRST_OUT_SLOT && frame <= blocks) begin
-          sched_window_clear.valid <= 1'b1;
-          sched_window_clear.index <= SET_SEL_W'(frame % BLOCK_SLOTS);
+        // Clear the slot of the block that opens in the next cycle, then open it. The flip map
+        // registers the clear, so it is given a cycle ahead.
+        if (k == WORDS_PER_FRAME - 1 && frame + 1 >= FIRST_OUT_SLOT && frame + 1 <= blocks) begin
+          sched_window_clear_early.valid <= 1'b1;
+          sched_window_clear_early.index <= SET_SEL_W'((frame + 1) % BLOCK_SLOTS);
         end
         if (k == 1 && frame >= FIRST_OUT_SLOT && frame <= blocks) begin
           slot_open[frame%BLOCK_SLOTS] = 1'b1;
@@ -264,9 +265,12 @@ module tb_window_mem;
           end
         end
 
-        // Flush once in the middle of a frame, which drops everything queued
+        // Flush once in the middle of a frame, which drops everything queued. The window
+        // memory registers the flush, so it is announced a cycle ahead.
+        if (frame == flush_frame && k == WORDS_PER_FRAME / 3 - 1) begin
+          sched_core_flush_early <= 1'b1;
+        end
         if (frame == flush_frame && k == WORDS_PER_FRAME / 3) begin
-          sched_core_flush <= 1'b1;
           slot_open = '0;
           clear_requests();
           report.note($sformatf("flush at cycle %0d", cycle));
@@ -304,9 +308,9 @@ module tb_window_mem;
     align_window_pair = '0;
     align_window_primer = 1'b0;
     ctl_window_fec_bypass = bypass_test;
-    sched_core_flush = 1'b0;
+    sched_core_flush_early = 1'b0;
     sched_window_close = '0;
-    sched_window_clear = '0;
+    sched_window_clear_early = '0;
     upd_window_scan = '0;
     clear_requests();
     report.note($sformatf("test %s, seed %0d, %0d blocks", test, seed, blocks));
@@ -344,7 +348,7 @@ module tb_window_mem;
       report.note($sformatf("%0d blocks closed before the flush, starting again", blocks_closed));
       repeat (WORDS_PER_FRAME / 2) begin
         @(negedge clk);
-        sched_core_flush  <= 1'b0;
+        sched_core_flush_early <= 1'b0;
         align_window_pair <= '0;
       end
     end

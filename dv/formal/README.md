@@ -27,6 +27,14 @@ The GCC proofs follow one byte that the solver chooses freely (the
 bytes ahead of it and checks it where it must come out. In simulation the
 checkers follow a pseudo-random choice of bytes, one at a time.
 
+The syndrome queue, the flip-map bank and both request stages register the
+core flush themselves, and the bank also registers its block slot clear. Their
+harnesses therefore drive the value of the next cycle freely
+(`sched_core_flush_early`, `bank_flush_early`, `bank_clear_early`,
+`bank_clear_slot_early`), and the checkers and the acceptance take the unit's
+registered copy. A flush or a clear can fall in any cycle except the first after
+reset, in which the unit is still empty.
+
 ## Acceptance at a small size
 
 The acceptance takes its sizes from the packages, so its jobs read copies of
