@@ -24,17 +24,6 @@ module acf_accept_group
     output flip_group_t [       REQS-1:0]                               group_rank_flip_q1
 );
 
-  logic flush_q;
-
-  // Register the core flush next to its loads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_q <= 1'b0;
-    end else begin
-      flush_q <= sched_core_flush_early;
-    end
-  end
-
   localparam logic [CW_POS_W-1:0] ROW_OFFSET = CW_POS_W'(ROW_W);
 
   logic [REQS-1:0][CW_POS_W-1:0] flip_pos;
@@ -47,6 +36,16 @@ module acf_accept_group
   syn_t [REQS-1:0] group_value;
   logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] order;
   logic [FM_ADDR_W-1:0] forward_addr;
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   // Classify every flip and locate its queues
   always_comb begin

@@ -22,17 +22,6 @@ module acf_accept_rank
     output cs_cand_t    [  CS_DEPTH-1:0]                                 rank_accept_cs_q2
 );
 
-  logic flush_q;
-
-  // Register the core flush next to its loads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_q <= 1'b0;
-    end else begin
-      flush_q <= sched_core_flush_early;
-    end
-  end
-
   typedef logic [REQS:0] hit_t;
 
   flip_group_t [REQS-1:0] flip;
@@ -63,6 +52,16 @@ module acf_accept_rank
   logic [REQS-1:0] closing;
   logic [REQS-1:0][CS_COUNT_W-1:0] crank;
   cs_cand_t [CS_DEPTH-1:0] cs_cand;
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   // Add two counts that saturate at RANK_OVER
   function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] left,

@@ -18,6 +18,10 @@ module acf_block_table
     output block_info_t                                table_read_info
 );
 
+  localparam logic [GAIN_W-1:0] WAIT_LIMIT = GAIN_W'(CATCHUP_PAIRS);
+
+  block_info_t [BLOCK_SLOTS-1:0] info_q;
+  logic [BLOCK_SLOTS-1:0] closing;
   logic flush_q;
 
   // Register the core flush next to its loads
@@ -28,11 +32,6 @@ module acf_block_table
       flush_q <= table_flush_early;
     end
   end
-
-  localparam logic [GAIN_W-1:0] WAIT_LIMIT = GAIN_W'(CATCHUP_PAIRS);
-
-  block_info_t [BLOCK_SLOTS-1:0] info_q;
-  logic [BLOCK_SLOTS-1:0] closing;
 
   // Mark the blocks that close in this cycle
   always_comb begin

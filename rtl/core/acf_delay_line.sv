@@ -20,6 +20,15 @@ module acf_delay_line
     output logic       [      DL_BANKS-1:0] delay_buffer_load
 );
 
+  logic [DL_PTR_W-1:0] pointer_q;
+  logic [DL_PTR_W-1:0] pointer;
+  logic [LINE_W-1:0] even_pair_q;
+  logic [DL_BANKS-1:0][DL_ADDR_W-1:0] buffer_addr_q;
+  logic [DL_BANKS-1:0][DL_ENTRY_W-1:0] buffer_data_q;
+  logic [DL_BANKS-1:0] bank_read;
+  logic [DL_BANKS-1:0] bank_write;
+  logic [DL_BANKS-1:0][DL_ENTRY_W-1:0] bank_rdata;
+  logic read_bank_q1;
   logic flush_q;
   logic delay_read;
   logic [DL_ENTRY_IDX_W-1:0] delay_read_entry;
@@ -36,16 +45,6 @@ module acf_delay_line
       delay_read_entry <= delay_read_entry_early;
     end
   end
-
-  logic [DL_PTR_W-1:0] pointer_q;
-  logic [DL_PTR_W-1:0] pointer;
-  logic [LINE_W-1:0] even_pair_q;
-  logic [DL_BANKS-1:0][DL_ADDR_W-1:0] buffer_addr_q;
-  logic [DL_BANKS-1:0][DL_ENTRY_W-1:0] buffer_data_q;
-  logic [DL_BANKS-1:0] bank_read;
-  logic [DL_BANKS-1:0] bank_write;
-  logic [DL_BANKS-1:0][DL_ENTRY_W-1:0] bank_rdata;
-  logic read_bank_q1;
 
   // Restart the pointer at row pair 0 of the primer
   assign pointer = (align_window_primer && align_window_pair.sof) ? '0 : pointer_q;

@@ -23,6 +23,10 @@ module acf_fm_bank
     output logic            [ FM_ADDR_W-1:0] bank_ram_addr
 );
 
+  localparam int unsigned OLDER_DEPTH = FM_Q_DEPTH - 1;
+
+  typedef logic [FM_Q_COUNT_W-1:0] count_t;
+  typedef logic [FM_Q_IDX_W-1:0] index_t;
   logic flush_q;
   logic clear_q;
   logic [SET_SEL_W-1:0] clear_slot_q;
@@ -39,11 +43,6 @@ module acf_fm_bank
       clear_slot_q <= bank_clear_slot_early;
     end
   end
-
-  localparam int unsigned OLDER_DEPTH = FM_Q_DEPTH - 1;
-
-  typedef logic [FM_Q_COUNT_W-1:0] count_t;
-  typedef logic [FM_Q_IDX_W-1:0] index_t;
 
   // The newest entry sits apart from a ring of the older ones, so a tail merge
   // touches one register and an append moves at most two entries into the ring

@@ -19,6 +19,8 @@ module acf_gen_buffer
     output logic        [SET_BANKS-1:0][GEN_COUNT_W-1:0] gen_bank_count
 );
 
+  localparam int unsigned PAIR_BANK_W = SET_BANK_IDX_W - 1;
+
   logic flush_q;
   logic [SET_SEL_W-1:0] forming_q;
 
@@ -39,8 +41,6 @@ module acf_gen_buffer
       forming_q <= sched_upd_forming_early;
     end
   end
-
-  localparam int unsigned PAIR_BANK_W = SET_BANK_IDX_W - 1;
 
   // Generator words of this cycle go to banks 2k mod 64 and 2k+1 mod 64
   logic [PAIR_BANK_W-1:0] pair_bank;

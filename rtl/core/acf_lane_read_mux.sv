@@ -16,6 +16,7 @@ module acf_lane_read_mux
     output syn_t [      LANES-1:0]            lane_in_syn_q1
 );
 
+  syn_t [LANES-1:0] selected;
   logic flush_q;
 
   // Register the core flush next to its loads
@@ -26,8 +27,6 @@ module acf_lane_read_mux
       flush_q <= sched_core_flush_early;
     end
   end
-
-  syn_t [LANES-1:0] selected;
 
   // Select the decoded set
   always_comb begin

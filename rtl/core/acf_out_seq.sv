@@ -16,17 +16,6 @@ module acf_out_seq
     output out_read_t                                  seq_read_early
 );
 
-  logic flush_q;
-
-  // Register the core flush next to its loads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_q <= 1'b0;
-    end else begin
-      flush_q <= seq_flush_early;
-    end
-  end
-
   localparam logic [GAIN_W-1:0] GAIN_LIMIT = GAIN_W'(CATCHUP_PAIRS);
   localparam logic [DL_PTR_W-1:0] FIRST_BASE = DL_PTR_W'(BLOCK_PTR_STEP);
 
@@ -56,6 +45,16 @@ module acf_out_seq
   pair_t even_pair;
   logic [DL_PTR_W-1:0] even_index;
   out_read_t read_next;
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= seq_flush_early;
+    end
+  end
 
   // Find whether the next block closes in this cycle
   always_comb begin

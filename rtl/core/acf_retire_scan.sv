@@ -15,6 +15,10 @@ module acf_retire_scan
     output scan_result_t                                  upd_window_scan
 );
 
+  logic [CW_PER_SET-1:0] scanned;
+  logic [CW_PER_SET-1:0] counted;
+  logic [SCAN_COUNT_W-1:0] nonzero_count;
+  scan_result_t scan_next;
   logic flush_q;
 
   // Register the core flush next to its loads
@@ -25,11 +29,6 @@ module acf_retire_scan
       flush_q <= sched_core_flush_early;
     end
   end
-
-  logic [CW_PER_SET-1:0] scanned;
-  logic [CW_PER_SET-1:0] counted;
-  logic [SCAN_COUNT_W-1:0] nonzero_count;
-  scan_result_t scan_next;
 
   // Select the retiring set, which the update path clears at the end of the cycle
   always_comb begin

@@ -14,6 +14,14 @@ module acf_set_mem
     output logic        [SET_BANK_WORDS-1:0][SET_BANKS-1:0] mem_nonzero
 );
 
+  localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
+
+  syn_t [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_data_q;
+  logic [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_valid_q;
+  logic [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_nonzero_q;
+
+  logic [QUARTER_W-1:0] read_quarter;
+  logic [SET_BANK_WORD_W-1:0] read_word;
   logic clear_q;
 
   // Register the clear next to its loads
@@ -24,15 +32,6 @@ module acf_set_mem
       clear_q <= mem_clear_early;
     end
   end
-
-  localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
-
-  syn_t [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_data_q;
-  logic [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_valid_q;
-  logic [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_nonzero_q;
-
-  logic [QUARTER_W-1:0] read_quarter;
-  logic [SET_BANK_WORD_W-1:0] read_word;
 
   // Read one word of 16 adjacent banks
   assign read_quarter = mem_read_issue[QUARTER_W-1:0];

@@ -24,6 +24,12 @@ module acf_set_write
     output bank_write_t [   SET_MEMS-1:0][SET_BANKS-1:0] mem_write
 );
 
+  localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
+
+  logic [LANES-1:0] own_valid_q1;
+  syn_t [LANES-1:0] own_delta_q1;
+  logic [ISSUE_IDX_W-1:0] own_issue_q1;
+  bank_write_t [SET_BANKS-1:0] own_bank_write;
   logic flush_q;
 
   // Register the core flush next to its loads
@@ -34,13 +40,6 @@ module acf_set_write
       flush_q <= sched_core_flush_early;
     end
   end
-
-  localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
-
-  logic [LANES-1:0] own_valid_q1;
-  syn_t [LANES-1:0] own_delta_q1;
-  logic [ISSUE_IDX_W-1:0] own_issue_q1;
-  bank_write_t [SET_BANKS-1:0] own_bank_write;
 
   // Hold the own write-backs for a cycle, so that every set memory write and
   // the generator's yield come from registers. No lane reads the decoded set's

@@ -13,17 +13,6 @@ module acf_syn_queue
     output bank_write_t                     queue_commit
 );
 
-  logic flush_q;
-
-  // Register the core flush next to its loads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_q <= 1'b0;
-    end else begin
-      flush_q <= sched_core_flush_early;
-    end
-  end
-
   localparam int unsigned FRESH_W = $clog2(SYN_NEW_MAX);
 
   syn_entry_t [SYN_Q_DEPTH-1:0] entry_q;
@@ -34,6 +23,16 @@ module acf_syn_queue
   logic [SYN_Q_COUNT_W-1:0] appended;
   syn_entry_t [SYN_NEW_MAX-1:0] fresh;
   syn_entry_t [SYN_Q_DEPTH-1:0] entry_next;
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   // Commit the head in every cycle that starts non-empty
   assign pop  = occ_q != '0;
