@@ -25,17 +25,18 @@ module acf_flip_map
 );
 
   // Row and column selects of one slot of a read
-  function automatic logic [FM_ROWS-1:0] row_select_of(input out_pair_t pair);
+  function automatic logic [FM_ROWS-1:0] row_select_of(input logic [FM_ROW_W-1:0] pair_row);
     logic [FM_ROWS-1:0] select;
-    for (int row = 0; row < FM_ROWS; row++) select[row] = pair.row == FM_ROW_W'(row);
+    for (int row = 0; row < FM_ROWS; row++) select[row] = pair_row == FM_ROW_W'(row);
     return select;
   endfunction
 
-  function automatic logic [FM_SEGMENTS-1:0][FM_COLS-1:0] column_select_of(input out_pair_t pair);
+  function automatic logic [FM_SEGMENTS-1:0][FM_COLS-1:0] column_select_of(
+      input logic [FM_COL_W-1:0] rotate);
     logic [FM_SEGMENTS-1:0][FM_COLS-1:0] select;
     for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
       for (int col = 0; col < FM_COLS; col++) begin
-        select[segment][col] = fm_col(FM_COL_W'(segment), pair.rotate) == FM_COL_W'(col);
+        select[segment][col] = fm_col(FM_COL_W'(segment), rotate) == FM_COL_W'(col);
       end
     end
     return select;
@@ -135,8 +136,8 @@ module acf_flip_map
   // Decode the row and the column of every segment of each slot of the next read
   always_comb begin
     for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
-      row_select_next[slot] = row_select_of(read_pair[slot]);
-      column_select_next[slot] = column_select_of(read_pair[slot]);
+      row_select_next[slot] = row_select_of(read_pair[slot].row);
+      column_select_next[slot] = column_select_of(read_pair[slot].rotate);
     end
   end
 

@@ -85,7 +85,6 @@ module acf_iter_sched
   logic running_next;
   set_sel_t forming_next;
   phase_t phase_ahead;
-  slot_state_t slot_ahead;
   logic issue_active_ahead;
   logic [DEC_SLOT_PHASE_W-1:0] issue_phase_ahead;
   logic epoch_start;
@@ -281,12 +280,15 @@ module acf_iter_sched
     else if (start) phase_ahead = phase_t'(START_PHASE + 1);
     else if (running_q) phase_ahead = phase_next;
 
-    slot_ahead = slot_q;
-    if (flush_q) slot_ahead = '0;
-    else if (running_q) slot_ahead = slot_next;
-
-    issue_active_ahead = slot_ahead.active;
-    issue_phase_ahead  = slot_ahead.phase;
+    issue_active_ahead = slot_q.active;
+    issue_phase_ahead  = slot_q.phase;
+    if (flush_q) begin
+      issue_active_ahead = 1'b0;
+      issue_phase_ahead  = '0;
+    end else if (running_q) begin
+      issue_active_ahead = slot_next.active;
+      issue_phase_ahead  = slot_next.phase;
+    end
     if (running_next && phase_ahead == '0) begin
       issue_active_ahead = 1'b1;
       issue_phase_ahead  = '0;
