@@ -849,8 +849,8 @@ in it gives no result. ``core_ctl_deferred`` is 0 in the cycle after a flush,
 and the core is idle from then on. ``core_ctl_w_in_use`` shows w_m from
 E_m + 1 to E_(m+1), 1 during epoch 1 and 0 while idle.
 
-The flush reaches about 700 flop and RAM pins across the core, so it is decided
-a cycle ahead and registered next to its loads. The scheduler forms
+The flush reaches about 700 input pins of the units across the core, so it is
+decided a cycle ahead and registered next to its loads. The scheduler forms
 ``sched_core_flush_early`` from ``rx_srst_next``, ``gen_sched_write_next`` and
 the next value of its own running flag, and every unit that uses the flush
 keeps a flop of it (``flush_q``): the scheduler, the update path, the lane read
@@ -861,27 +861,28 @@ registers two further copies for the closing store and the output merge. Every
 copy resets to low, because ``rx_srst`` is still low in the first cycle after
 the release of ``rst_n``. The flush therefore acts in exactly the cycle given
 above, and no port moves. If you drive the core from a testbench, you must give
-``rx_srst_next`` a cycle before ``rx_srst``. The bound checkers assert both
-promises and compare the registered flush with ``rx_srst`` and the write valid
-in every cycle.
+``rx_srst_next`` a cycle before ``rx_srst``. The bound checkers assert that
+``rx_srst_next`` and ``gen_sched_write_next`` equal ``rx_srst`` and the write
+valid of the following cycle, and that the registered flush equals the flush
+formed from ``rx_srst`` and the write valid in every cycle.
 
 The other wide signals between the units are registered in the same way, from
 a value decided a cycle ahead. The set memories register their clear from the
 flush and the retire event of the next cycle, the flip-map banks register the
 block slot clear, the generator buffers keep their own copy of the forming
 memory, and the update path registers the issue valid and issue cycle. The
-output sequencer gives the read of the next cycle, which the delay line, the
-closing store and the output merge each register, and which the flip map
-registers as a read and an address for each of its 16 rows and as the row and
-column selects of its segments. The decoded set of the slot
+output sequencer gives the read of the next cycle. The delay line registers it,
+the window memory registers one copy for the closing store and one for the
+output merge, and the flip map registers it as a read and an address for each
+of its 16 rows and as the row and column selects of its segments. The decoded set of the slot
 (``sched_upd_slot.decoded``) stays unregistered, because slot 0 takes it from
 the W adopted in its own first cycle E_m, which the control unit does not show
 a cycle ahead. It reaches the lane read mux, which selects one of the seven set
 memories for the 16 lanes, and the four slot registers of the update path. The
 selects inside the output merge stay as they are, because they come from
-registers of the output merge and the flip map. Note that Yosys merges flops with the same
-inputs, so the copies are kept apart only where each sits in a unit that
-``make synth`` maps on its own.
+registers of the output merge and the flip map. Note that Yosys merges flops
+with the same inputs, so the copies are kept apart only where each sits in a
+unit that ``make synth`` maps on its own.
 
 Window memory
 -------------
