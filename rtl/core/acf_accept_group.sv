@@ -7,7 +7,7 @@ module acf_accept_group
 (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
-    input  logic                                                        sched_core_flush,
+    input  logic                                                        sched_core_flush_early,
     input  logic                                                        lane_group_valid,
     input  dec_result_t [      LANES-1:0]                               lane_out_result,
     input  logic        [ISSUE_IDX_W-1:0]                               lane_group_issue,
@@ -36,6 +36,16 @@ module acf_accept_group
   syn_t [REQS-1:0] group_value;
   logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] order;
   logic [FM_ADDR_W-1:0] forward_addr;
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   // Classify every flip and locate its queues
   always_comb begin
@@ -157,7 +167,7 @@ module acf_accept_group
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_rank_valid_q1 <= 1'b0;
-    end else if (sched_core_flush) begin
+    end else if (flush_q) begin
       group_rank_valid_q1 <= 1'b0;
     end else begin
       group_rank_valid_q1 <= lane_group_valid;

@@ -7,7 +7,7 @@ module acf_accept_rank
 (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
-    input  logic                                                         sched_core_flush,
+    input  logic                                                         sched_core_flush_early,
     input  logic                                                         group_rank_valid_q1,
     input  logic                                                         group_rank_parity_q1,
     input  logic                                                         group_rank_closing_q1,
@@ -52,6 +52,16 @@ module acf_accept_rank
   logic [REQS-1:0] closing;
   logic [REQS-1:0][CS_COUNT_W-1:0] crank;
   cs_cand_t [CS_DEPTH-1:0] cs_cand;
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
 
   // Add two counts that saturate at RANK_OVER
   function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] left,
@@ -305,7 +315,7 @@ module acf_accept_rank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank_accept_valid_q2 <= 1'b0;
-    end else if (sched_core_flush) begin
+    end else if (flush_q) begin
       rank_accept_valid_q2 <= 1'b0;
     end else begin
       rank_accept_valid_q2 <= group_rank_valid_q1;

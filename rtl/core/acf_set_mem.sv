@@ -7,7 +7,7 @@ module acf_set_mem
 (
     input  logic                                            clk,
     input  logic                                            rst_n,
-    input  logic                                            mem_clear,
+    input  logic                                            mem_clear_early,
     input  logic        [   ISSUE_IDX_W-1:0]                mem_read_issue,
     output syn_t        [         LANES-1:0]                mem_read_data,
     input  bank_write_t [     SET_BANKS-1:0]                mem_write,
@@ -22,6 +22,16 @@ module acf_set_mem
 
   logic [QUARTER_W-1:0] read_quarter;
   logic [SET_BANK_WORD_W-1:0] read_word;
+  logic clear_q;
+
+  // Register the clear next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= mem_clear_early;
+    end
+  end
 
   // Read one word of 16 adjacent banks
   assign read_quarter = mem_read_issue[QUARTER_W-1:0];
@@ -59,7 +69,7 @@ module acf_set_mem
         if (!rst_n) begin
           word_valid_q[bank][word]   <= 1'b0;
           word_nonzero_q[bank][word] <= 1'b0;
-        end else if (mem_clear) begin
+        end else if (clear_q) begin
           word_valid_q[bank][word]   <= 1'b0;
           word_nonzero_q[bank][word] <= 1'b0;
         end else if (selected) begin
