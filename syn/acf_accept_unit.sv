@@ -7,7 +7,7 @@ module acf_accept_unit
 (
     input  logic                                               clk,
     input  logic                                               rst_n,
-    input  logic                                               sched_core_flush,
+    input  logic                                               sched_core_flush_early,
     input  logic                                               lane_group_valid,
     input  dec_result_t     [      LANES-1:0]                  lane_out_result,
     input  logic            [ISSUE_IDX_W-1:0]                  lane_group_issue,
@@ -18,6 +18,9 @@ module acf_accept_unit
     input  syn_t            [      LANES-1:0]                  cross_backward,
     input  syn_t            [      LANES-1:0]                  cross_forward,
     input  fm_queue_state_t [   FM_BANKS-1:0]                  window_upd_fm_state,
+    input  logic            [ CS_COUNT_W-1:0]                  window_upd_cs_free,
+    output cs_port_t        [   CS_DEPTH-1:0]                  upd_window_cs_port,
+    output logic            [       REQS-1:0]                  accept_stored,
     output fm_port_t        [   FM_BANKS-1:0][FM_NEW_MAX-1:0]  upd_window_fm_port,
     output bank_write_t     [ SYN_QUEUES-1:0]                  queue_commit,
     output own_write_t      [      LANES-1:0]                  accept_own,
@@ -35,16 +38,27 @@ module acf_accept_unit
   syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_syn_q2;
   syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_value_q2;
   fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] rank_accept_fm_q2;
+  cs_cand_t [CS_DEPTH-1:0] rank_accept_cs_q2;
+  logic flush_q;
   logic [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [REQS-1:0] accept_flip;
   /* verilator lint_on UNUSEDSIGNAL */
   syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port;
 
+  // Register the core flush as the update path does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sched_core_flush_early;
+    end
+  end
+
   acf_accept_group u_accept_group (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .sched_core_flush_early     (sched_core_flush),
+      .sched_core_flush_early     (sched_core_flush_early),
       .lane_group_valid           (lane_group_valid),
       .lane_out_result            (lane_out_result),
       .lane_group_issue           (lane_group_issue),
@@ -64,7 +78,7 @@ module acf_accept_unit
   acf_accept_rank u_accept_rank (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .sched_core_flush_early     (sched_core_flush),
+      .sched_core_flush_early     (sched_core_flush_early),
       .group_rank_valid_q1        (group_rank_valid_q1),
       .group_rank_parity_q1       (group_rank_parity_q1),
       .group_rank_closing_q1      (group_rank_closing_q1),
@@ -75,7 +89,8 @@ module acf_accept_unit
       .rank_accept_flip_q2        (rank_accept_flip_q2),
       .rank_accept_syn_q2         (rank_accept_syn_q2),
       .rank_accept_value_q2       (rank_accept_value_q2),
-      .rank_accept_fm_q2          (rank_accept_fm_q2)
+      .rank_accept_fm_q2          (rank_accept_fm_q2),
+      .rank_accept_cs_q2          (rank_accept_cs_q2)
   );
 
   acf_accept u_accept (
@@ -85,20 +100,24 @@ module acf_accept_unit
       .rank_accept_syn_q2  (rank_accept_syn_q2),
       .rank_accept_value_q2(rank_accept_value_q2),
       .rank_accept_fm_q2   (rank_accept_fm_q2),
+      .rank_accept_cs_q2   (rank_accept_cs_q2),
+      .window_upd_cs_free  (window_upd_cs_free),
       .syn_queue_occ       (syn_queue_occ),
       .window_upd_fm_state (window_upd_fm_state),
       .accept_flip         (accept_flip),
       .accept_deferred     (accept_deferred),
       .accept_own          (accept_own),
       .accept_syn_port     (accept_syn_port),
-      .upd_window_fm_port  (upd_window_fm_port)
+      .accept_stored       (accept_stored),
+      .upd_window_fm_port  (upd_window_fm_port),
+      .upd_window_cs_port  (upd_window_cs_port)
   );
 
   for (genvar queue = 0; queue < SYN_QUEUES; queue++) begin : g_queue
     acf_syn_queue u_syn_queue (
         .clk              (clk),
         .rst_n            (rst_n),
-        .sched_core_flush_early(sched_core_flush),
+        .sched_core_flush_early(sched_core_flush_early),
         .accept_queue_port(accept_syn_port[queue]),
         .queue_occ        (syn_queue_occ[queue]),
         .queue_commit     (queue_commit[queue])
