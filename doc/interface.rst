@@ -492,10 +492,16 @@ Received GCC bytes are written into a 512-byte FIFO on ``m_gcc`` in order as
 each frame is output, also for a frame with uncorrectable codewords. The 512
 bytes include the byte offered on ``m_gcc``, and a byte taken in the same
 cycle does not make room for a write. A byte that finds the FIFO full is
-dropped and counted. A GCC count above 256 is taken as 256. The bytes of a
-frame are written one a cycle from the cycle after its row pair 1 is output,
-and all of them are written even when loss of frame cuts the frame short
-later. RX_SRST stops the writes.
+dropped and counted. A GCC count above 256 is taken as 256. Byte n of frame f
+is written in cycle D(f, 1) + 4 + n (section Counter and interrupt timing),
+so byte 0 is written in the cycle in which a client word ending in row pair 1
+would be on ``m_client``. The four cycles are taken by the descrambler, the
+overhead capture and the byte select ahead of the FIFO. The rule holds for a
+catch-up frame, whose row pairs 0 and 1 leave the decoder in one cycle, and
+for a frame after a pause. Every frame takes at least 302 cycles, so the
+writes of a frame end before those of the next begin. All bytes of a frame
+are written even when loss of frame cuts the frame short later. RX_SRST stops
+the writes.
 
 The frame counter of every output frame is compared with the counter of the
 previous output frame plus one. Three mismatches in a row declare loss of
@@ -1054,8 +1060,8 @@ events are placed at the ports by the following cycles.
      - a + 2, or T(f) + k(0) - L_TX + 2
    * - GCC_DROP, bit 4
      - Byte n of frame f finds the receive GCC FIFO full when it is written
-       (section Receive path)
-     - D(f, 1) + 3 + n
+       in D(f, 1) + 4 + n (section Receive path)
+     - D(f, 1) + 6 + n
    * - LOF_EVENTS, bit 5
      - Loss of frame declared at the marker of line frame m
      - L(m) + 6

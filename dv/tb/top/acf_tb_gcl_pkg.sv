@@ -11,6 +11,8 @@ package acf_tb_gcl_pkg;
   import acf_tb_rx_pkg::*;
 
   localparam int GCC_FIFO_BYTES = 512;
+  // Cycles from row pair 1 of a frame leaving the decoder to the write of its GCC byte 0
+  localparam int GCC_WRITE_LAT = 4;
   localparam int SQUARE_SIDE = 5;
   localparam int SQUARE_FIRST_ROW = 64;
   localparam int MARKER_DAMAGE_BITS = 16;
@@ -218,9 +220,10 @@ package acf_tb_gcl_pkg;
     endtask
   endclass
 
-  // Replay the receive GCC FIFO with the writes moved by a delay. A write finds the
-  // FIFO full when 512 bytes were written and not yet taken before its cycle, and a
-  // take in the same cycle does not make room. Returns 0 when a take finds no byte.
+  // Replay the receive GCC FIFO with the writes moved by a delay from their specified
+  // cycles (byte n in D(f, 1) + GCC_WRITE_LAT + n). A write finds the FIFO full when
+  // 512 bytes were written and not yet taken before its cycle, and a take in the same
+  // cycle does not make room. Returns 0 when a take finds no byte.
   function automatic bit replay_gcc_fifo(const ref gcc_frame_t frames[$],
                                          const ref logic [7:0] bytes[$], const ref int taken[$],
                                          input int delay, output logic [7:0] delivered[$],
@@ -234,7 +237,7 @@ package acf_tb_gcl_pkg;
     drops.delete();
     foreach (frames[f])
     for (int n = 0; n < frames[f].count; n++) begin
-      write_cycle.push_back(frames[f].cycle + 1 + n + delay);
+      write_cycle.push_back(frames[f].cycle + GCC_WRITE_LAT + n + delay);
       write_index.push_back(frames[f].first + n);
     end
 

@@ -336,7 +336,7 @@
                                          "m_gcc %02h", gcc_taken_bytes[best_prefix]));
       return;
     end
-    env.report.note($sformatf("GCC FIFO writes that explain m_gcc: cycle after row pair 1 plus%s",
+    env.report.note($sformatf("GCC FIFO writes that explain m_gcc: specified write cycle plus%s",
                               values));
 
     // Count the drops of the first delay whose reads match
