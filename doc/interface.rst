@@ -495,13 +495,13 @@ cycle does not make room for a write. A byte that finds the FIFO full is
 dropped and counted. A GCC count above 256 is taken as 256. Byte n of frame f
 is written in cycle D(f, 1) + 4 + n (section Counter and interrupt timing),
 so byte 0 is written in the cycle in which a client word ending in row pair 1
-would be on ``m_client``. The four cycles are taken by the descrambler, the
-overhead capture and the byte select ahead of the FIFO. The rule holds for a
-catch-up frame, whose row pairs 0 and 1 leave the decoder in one cycle, and
-for a frame after a pause. Every frame takes at least 302 cycles, so the
-writes of a frame end before those of the next begin. All bytes of a frame
-are written even when loss of frame cuts the frame short later. RX_SRST stops
-the writes.
+would be on ``m_client``. The four cycles are taken by parity deletion,
+descrambling, overhead capture and byte selection ahead of the FIFO. The rule
+holds for a catch-up frame, whose row pairs 0 and 1 leave the decoder in one
+cycle, and for a frame after a pause. Every frame takes at least 302 cycles,
+so the writes of a frame end before those of the next begin. All bytes of a
+frame are written even when loss of frame cuts the frame short later. RX_SRST
+stops the writes.
 
 The frame counter of every output frame is compared with the counter of the
 previous output frame plus one. Three mismatches in a row declare loss of
