@@ -198,7 +198,7 @@
       string text;
       int from;
       int upto;
-      from = int'(mon_gcc_frames[f].cycle) + 1;
+      from = int'(mon_gcc_frames[f].cycle) + GCC_WRITE_LAT;
       upto = from + mon_gcc_frames[f].count - 1;
       if (upto + FRAME_WORDS < cycle || from > cycle) continue;
       text = "";
@@ -214,8 +214,8 @@
   endfunction
 
   // Received GCC bytes dropped at a full FIFO, each at the cycle of its write: byte n of a
-  // frame is written n + 1 cycles after the row pair that completes the frame's GCC field
-  // leaves the decoder
+  // frame is written n + GCC_WRITE_LAT cycles after the row pair that completes the frame's
+  // GCC field leaves the decoder
   function automatic void mon_model_gcc_drops(output count_step_t drops[$]);
     logic [7:0] delivered[$];
     bit ok;
@@ -417,6 +417,7 @@
     int lof_offset;
     longint gcc_lost;
     longint gcc_counted;
+    count_step_t gcc_drops[$];
     watchdog_cycles = 110 * FRAME_WORDS;
     for (int i = 0; i < MON_RX_COUNTERS; i++) indices.push_back(i);
     lof_only.push_back(MON_LOF_EVENTS);
@@ -532,7 +533,9 @@
     mon_model_steps(MON_BEI_ACC, rx_env.predictor.bei);
     mon_model_steps(MON_LOF_EVENTS, rx_env.predictor.aligner.lof_events);
     mon_model_prbs(start - FRAME_WORDS, last);
-    foreach (indices[i]) mon_counters[indices[i]].check(start, last, indices[i] != MON_GCC_DROP);
+    mon_model_gcc_drops(gcc_drops);
+    mon_model_steps(MON_GCC_DROP, gcc_drops);
+    foreach (indices[i]) mon_counters[indices[i]].check(start, last, 1'b1);
     required = '{MON_CORR_ONES, MON_CORR_ZEROS, MON_PRBS_ERR, MON_RX_FRAMES, MON_LOF_EVENTS};
     mon_require(required, 1'b1, 1'b1);
     required = '{MON_DEFERRED, MON_GCC_DROP, MON_UNCORR, MON_BEI_ACC};
@@ -775,22 +778,19 @@
   // Interrupt events of the model, each at the cycle of its event at the ports. LOMF, RX_BDI
   // and MODE_MISMATCH follow the overhead of a frame at its receive boundary, and out of
   // frame LOMF and RX_BDI start again from zero. The PRBS checker counts up to a stop cycle.
-  // The GCC_DROP bit is held to the cycle in which GCC_DROP counts, because the FIFO does
-  // not yet write at the specified cycles, which mn_rx_gcc_drop checks on its own.
   function automatic void mon_model_irq(int first, int prbs_stop);
     bit lomf_before;
     bit bdi_before;
     int lock_before;
+    count_step_t gcc_drops[$];
     acf_rx_predictor predictor;
     predictor = rx_env.predictor;
     foreach (predictor.uncorr[i]) mon_irq.add_event(IRQ_UNCORR, int'(predictor.uncorr[i].cycle));
     foreach (predictor.deferred[i]) mon_irq.add_event(IRQ_DEFER, int'(predictor.deferred[i].cycle) - 1);
     foreach (env.scoreboard.underruns[i]) mon_irq.add_event(IRQ_UNDERRUN, env.scoreboard.underruns[i].cycle);
     foreach (env.scoreboard.drops[i]) mon_irq.add_event(IRQ_TX_DROP, env.scoreboard.drops[i].cycle);
-    foreach (mon_counters[MON_GCC_DROP].increments[k])
-      if (mon_counters[MON_GCC_DROP].increments[k] != 0)
-        mon_irq.add_event(IRQ_GCC_DROP, mon_counters[MON_GCC_DROP].increment_base + k + 1 -
-                          MON_IRQ_SHOW[IRQ_GCC_DROP]);
+    mon_model_gcc_drops(gcc_drops);
+    foreach (gcc_drops[i]) mon_irq.add_event(IRQ_GCC_DROP, int'(gcc_drops[i].cycle));
     foreach (predictor.aligner.lof_events[i])
       mon_irq.add_event(IRQ_LOF, int'(predictor.aligner.lof_events[i].cycle));
     foreach (predictor.bei[i]) mon_irq.add_event(IRQ_BEI, int'(predictor.bei[i].cycle));
