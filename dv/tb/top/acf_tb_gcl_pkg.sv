@@ -17,7 +17,7 @@ package acf_tb_gcl_pkg;
   localparam int SQUARE_FIRST_ROW = 64;
   localparam int MARKER_DAMAGE_BITS = 16;
 
-  // GCC bytes of one output frame, written from the cycle after its row pair 1
+  // GCC bytes of one output frame, with the cycle in which its row pair 1 leaves the decoder
   typedef struct {
     longint cycle;
     int first;
