@@ -284,4 +284,4 @@ that was written from the specification before the RTL was changed.
      - The specification holds the line PRBS generator and the error insertion in reset while TX_SRST is set, but the line stage kept both running across it, so after the release the errors fell at other bits than from a restart.
      - Wrong line stimulus
      - Both are held in their start state while TX_SRST is set.
-     - ``tx_srst_line`` for the error insertion. The PRBS restart is not checked, because the transmit scoreboard finds frame 0 by its marker, which the generator's output replaces
+     - ``tx_srst_line`` for the error insertion, ``tx_srst_prbs`` for the PRBS generator alone and with the error insertion. Where the generator replaces the marker of frame 0, the transmit scoreboard takes frame 0 from the reset timing of the interface specification

@@ -45,6 +45,9 @@ package acf_tb_pkg;
   localparam int MAX_DETAILS = 4;
   // The GCC bytes end in line word 1
   localparam int FIRST_PAYLOAD_WORD = 3;
+  // Word 0 of frame 0 after the block leaves rst_n in R, and after a TX_SRST release write
+  localparam int FRAME0_AFTER_RESET = 11;
+  localparam int FRAME0_AFTER_SRST = 12;
 
   typedef virtual acf_tb_if tb_vif_t;
 
@@ -473,6 +476,7 @@ package acf_tb_pkg;
     // Set when rx_line_data carries the line, so that m_client may run
     bit line_looped;
     feedback_t feedback[$];
+    int prbs_epochs;
 
     function new(acf_tb_log log_in, acf_tb_report report_in, acf_bch code, acf_tx_model tx_model);
       log = log_in;
@@ -482,6 +486,7 @@ package acf_tb_pkg;
       foreach (slot_words[j]) slot_words[j] = slot_word(j);
       latency_tx  = L_TX;
       latency_gcc = L_GCC;
+      prbs_epochs = 0;
     endfunction
 
     // Split the run into transmit epochs at every TX_SRST
@@ -526,6 +531,21 @@ package acf_tb_pkg;
           if (log.tx_words[c][OH_FC_LSB+OH_FC_W-1:0] == {model.scramble_mask[0][OH_FC_LSB+OH_FC_W-1:OH_FC_LSB], MARKER}) begin
             epochs[e].t0 = c;
             break;
+          end
+        end
+
+        // Take frame 0 from the reset timing when the PRBS generator replaced its marker
+        if (epochs[e].t0 < 0) begin
+          epoch_t due;
+          line_cfg_t cfg;
+          due = epochs[e];
+          due.t0 = e == 0 ? due.start + FRAME0_AFTER_RESET : due.start - 2 + FRAME0_AFTER_SRST;
+          cfg = line_at_frame(due, 0);
+          if (due.t0 <= due.stop && cfg.prbs_en && !cfg.loopback) begin
+            epochs[e].t0 = due.t0;
+            prbs_epochs++;
+            report.note($sformatf("epoch %0d starts with the PRBS generator, frame 0 taken at cycle %0d",
+                                  e, due.t0));
           end
         end
         if (epochs[e].t0 >= 0) epochs[e].frames = (epochs[e].stop - epochs[e].t0) / FRAME_WORDS + 1;
@@ -1069,18 +1089,19 @@ package acf_tb_pkg;
       void'(line_mismatches(epoch, encoded, cfgs, 0, epoch.t0, last_cycle, 1'b1));
     endfunction
 
-    // Check tx_line_data is zero while TX_SRST holds
+    // Check tx_line_data is zero while TX_SRST holds and up to frame 0 after it
     function void check_reset_output(epoch_t epochs[$]);
       for (int e = 0; e + 1 < epochs.size(); e++) begin
         int zero_bad;
+        int last;
         zero_bad = 0;
-        for (int c = epochs[e].stop + 1; c < epochs[e+1].start; c++)
-        if (log.tx_words[c] != '0) zero_bad++;
+        last = epochs[e+1].t0 >= 0 ? epochs[e+1].t0 - 1 : epochs[e+1].start - 1;
+        for (int c = epochs[e].stop + 1; c <= last; c++) if (log.tx_words[c] != '0) zero_bad++;
         report.check(zero_bad == 0, $sformatf(
                      "tx_line_data nonzero in %0d cycles of TX_SRST (cycles %0d..%0d)",
                      zero_bad,
                      epochs[e].stop + 1,
-                     epochs[e+1].start - 1
+                     last
                      ));
 
         // No transfer while the path is in reset

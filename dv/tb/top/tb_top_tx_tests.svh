@@ -61,10 +61,8 @@
     env.tx_finish();
   endtask
 
-  // Restart the error insertion at each TX_SRST
-  // The PRBS generator is left out, because the scoreboard finds frame 0 of
-  // each epoch by its marker, which the generator replaces. The first error
-  // after a restart falls in bit ERR_GAP - 1 of word 0, clear of the marker.
+  // Restart the error insertion at each TX_SRST. The first error after a restart
+  // falls in bit ERR_GAP - 1 of word 0, clear of the marker.
   task automatic test_tx_srst_line();
     acf_tb_random random;
     random = new(seed);
@@ -83,6 +81,56 @@
     end
     env.wait_frames(3);
     env.tx_finish();
+  endtask
+
+  // Restart the PRBS generator and the error insertion at each TX_SRST. The generator
+  // replaces the marker, so the scoreboard takes frame 0 of these epochs from the reset
+  // timing and compares every word from word 0 on with the model.
+  task automatic test_tx_srst_prbs();
+    acf_tb_random random;
+    logic [31:0] prbs;
+    int frame0;
+    random = new(seed);
+    prbs = 32'h1 << LINE_PRBS_GEN;
+    env.tx_start(CHAN_1X400);
+    env.client.enabled = 1'b1;
+    env.wait_frames(1);
+
+    // Generator and error insertion on in mid-epoch
+    env.apb.write(REG_ERR_GAP, 32'(100 + random.below(2000)));
+    env.apb.write(REG_LINE_CFG, prbs | (32'h1 << LINE_ERR_RATIO));
+    env.wait_frames(2, 40 + random.below(200));
+
+    // Reset with both running, then switch them off in the second frame after it
+    env.report.note("TX_SRST with the PRBS generator and error insertion on");
+    env.tx_reset(1'b1);
+    env.wait_cycles(40 + random.below(400));
+    env.tx_reset(1'b0);
+    frame0 = env.log.apb[$].cycle + FRAME0_AFTER_SRST;
+    wait_until_cycle(frame0 + FRAME_WORDS + 100 + random.below(100));
+    env.apb.write(REG_LINE_CFG, 32'h0);
+
+    // Reset with the generator switched on while TX_SRST holds
+    wait_until_cycle(frame0 + 2 * FRAME_WORDS + 40 + random.below(200));
+    env.report.note("TX_SRST with the PRBS generator switched on during it");
+    env.tx_reset(1'b1);
+    env.apb.write(REG_LINE_CFG, prbs);
+    env.wait_cycles(40 + random.below(400));
+    env.tx_reset(1'b0);
+    frame0 = env.log.apb[$].cycle + FRAME0_AFTER_SRST;
+
+    // Reset with the generator switched off during it, so that the last epoch has its marker
+    wait_until_cycle(frame0 + FRAME_WORDS + 40 + random.below(200));
+    env.report.note("TX_SRST with the PRBS generator switched off during it");
+    env.tx_reset(1'b1);
+    env.apb.write(REG_LINE_CFG, 32'h0);
+    env.wait_cycles(40 + random.below(400));
+    env.tx_reset(1'b0);
+    env.wait_frames(2);
+    env.tx_finish();
+    env.report.check(env.scoreboard.prbs_epochs == 2, $sformatf(
+                     "%0d epochs started with the PRBS generator, expected 2",
+                     env.scoreboard.prbs_epochs));
   endtask
 
   // Error insertion by ratio, with gap changes and the lower limit
@@ -408,6 +456,7 @@
       "tx_chan_change": test_tx_chan_change();
       "tx_srst": test_tx_srst();
       "tx_srst_line": test_tx_srst_line();
+      "tx_srst_prbs": test_tx_srst_prbs();
       "apb_regs": test_apb_regs();
       default: $fatal(1, "tb_top: unknown test %s", name);
     endcase
