@@ -527,47 +527,12 @@
         ));
   endtask
 
-  // Write CTRL and read a register in the access that starts in the next cycle
-  task automatic write_then_read(logic [31:0] ctrl, logic [11:0] addr, output logic [31:0] rdata,
-                                 output int write_cycle, output int read_cycle);
-    @(negedge vif.clk);
-    vif.psel = 1'b1;
-    vif.penable = 1'b0;
-    vif.pwrite = 1'b1;
-    vif.paddr = REG_CTRL;
-    vif.pwdata = ctrl;
-    vif.pstrb = 4'hF;
-    @(negedge vif.clk);
-    vif.penable = 1'b1;
-    @(posedge vif.clk);
-    write_cycle = vif.cycle;
-    @(negedge vif.clk);
-    vif.penable = 1'b0;
-    vif.pwrite  = 1'b0;
-    vif.paddr   = addr;
-    vif.pwdata  = '0;
-    vif.pstrb   = '0;
-    @(negedge vif.clk);
-    vif.penable = 1'b1;
-    @(posedge vif.clk);
-    read_cycle = vif.cycle;
-    rdata = vif.prdata;
-    env.report.check(vif.pready === 1'b1 && vif.pslverr === 1'b0, $sformatf(
-                     "cycle %0d: read of 0x%03h with pready %b pslverr %b",
-                     read_cycle,
-                     addr,
-                     vif.pready,
-                     vif.pslverr
-                     ));
-    @(negedge vif.clk);
-    env.apb.idle();
-  endtask
-
   task automatic test_rx_srst();
     logic [31:0] value;
     int write_cycle;
     int read_cycle;
     int lock_cycle;
+    read_header();
     start_link(513, 1.0e-5);
 
     // Receive soft reset in mid-frame
@@ -593,7 +558,7 @@
 
     // Release and read STATUS in the next access
     env.ctrl[CTRL_RX_SRST] = 1'b0;
-    write_then_read(env.ctrl, REG_STATUS, value, write_cycle, read_cycle);
+    ctrl_write_read(env.ctrl, -1, REG_STATUS, write_cycle, value, read_cycle);
     env.report.check(
         read_cycle == write_cycle + 2, $sformatf(
         "read after the release completed in cycle %0d, write in %0d", read_cycle, write_cycle));
