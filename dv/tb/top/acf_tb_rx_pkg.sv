@@ -106,6 +106,10 @@ package acf_tb_rx_pkg;
     rand bit gcc_overflow;
     rand int frames;
     int step;
+    // Highest GCC input of the steps drawn so far, whose bytes can still be on their way to
+    // the receive GCC FIFO when a later step starts
+    int gcc_carried_percent;
+    bit gcc_overflowed;
     acf_tb_random payload;
     logic [31:0] client_seed;
     logic [31:0] gcc_seed;
@@ -132,6 +136,11 @@ package acf_tb_rx_pkg;
       !gcc_overflow -> gcc_ready_percent >= ((gcc_valid_percent < 80) ? gcc_valid_percent : 80) + 12;
       gcc_overflow -> gcc_ready_percent + 30 <= gcc_valid_percent;
     }
+    // Keep m_gcc fast enough for the GCC input of the earlier steps as well, because their
+    // bytes reach the FIFO more than W frames after they were sent
+    constraint c_gcc_carried {
+      !gcc_overflow -> gcc_ready_percent >= ((gcc_carried_percent < 80) ? gcc_carried_percent : 80) + 12;
+    }
     constraint c_frames {frames inside {[3 : 6]};}
 
     covergroup scenario_cg;
@@ -153,6 +162,8 @@ package acf_tb_rx_pkg;
     function new(int seed);
       payload = new(seed * 13 + 5);
       step = 0;
+      gcc_carried_percent = 0;
+      gcc_overflowed = 1'b0;
       scenario_cg = new();
       this.srandom(seed);
     endfunction
@@ -162,6 +173,8 @@ package acf_tb_rx_pkg;
       client_seed = payload.next();
       gcc_seed = payload.next();
       sink_seed = payload.next();
+      if (gcc_valid_percent > gcc_carried_percent) gcc_carried_percent = gcc_valid_percent;
+      if (gcc_overflow) gcc_overflowed = 1'b1;
       step++;
       scenario_cg.sample();
     endfunction
