@@ -7,6 +7,7 @@ package acf_model_pkg;
   // Transmit timing constants of the interface specification
   localparam int L_TX = 10;
   localparam int L_GCC = 7;
+  localparam int L_CFG = 12;
 
   localparam int BCH_LEN = CW_LEN - 1;
   localparam int EXT_POS = CW_LEN - 1;

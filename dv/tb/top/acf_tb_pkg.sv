@@ -40,8 +40,6 @@ package acf_tb_pkg;
   localparam int LATENCY_SEARCH = 40;
   localparam int GCC_SEARCH = 64;
   localparam int OFFSET_SEARCH = 40;
-  // A configuration write this close before a frame start is not placed
-  localparam int BOUNDARY_GUARD = 40;
   localparam int MAX_DETAILS = 4;
   // The GCC bytes end in line word 1
   localparam int FIRST_PAYLOAD_WORD = 3;
@@ -556,10 +554,11 @@ package acf_tb_pkg;
       return epoch.t0 + FRAME_WORDS * frame;
     endfunction
 
-    // First frame of the epoch that takes a write completed in a cycle
+    // First frame of the epoch that takes a write completed in a cycle, by the transmit
+    // boundary L_CFG cycles before each frame start
     function int effect_frame(epoch_t epoch, int cycle);
-      if (cycle < epoch.start || cycle < epoch.t0 - BOUNDARY_GUARD) return 0;
-      return (cycle - epoch.t0 + BOUNDARY_GUARD) / FRAME_WORDS + 1;
+      if (cycle < epoch.start || cycle < epoch.t0 - L_CFG) return 0;
+      return (cycle - epoch.t0 + L_CFG) / FRAME_WORDS + 1;
     endfunction
 
     // Register value in force for one frame
