@@ -470,6 +470,10 @@ package acf_tb_rx_pkg;
     client_record_t clients[$];
     client_record_t history[$];
     bit keep_history;
+    // Output frames whose counter may carry line errors, by block
+    bit counter_unsure[int];
+    count_step_t lomf_changes[$];
+    bit lomf_before;
     gcc_expect_t gcc[$];
     logic [7:0] gcc_all[$];
     int gcc_groups;
@@ -498,6 +502,7 @@ package acf_tb_rx_pkg;
       align_shadow = ALIGN_CFG_RESET;
       started = 1'b0;
       srst_before = 1'b0;
+      lomf_before = 1'b0;
       keep_history = 1'b0;
       gcc_groups = 0;
       open_group = 0;
@@ -585,6 +590,10 @@ package acf_tb_rx_pkg;
       // A frame cut in the same cycle as its GCC field arrived is cut as well
       if (model.deframer.gcc_frames != gcc_before) take_gcc(cycle, lock_before);
       if (model.deframer.lock_count != lock_before && open_group != 0) cut_frame();
+      if (model.deframer.lomf != lomf_before) begin
+        lomf_changes.push_back('{cycle: cycle, amount: longint'(model.deframer.lomf)});
+        lomf_before = model.deframer.lomf;
+      end
       if (model.deframer.lock_count != lock_before && model.deframer.cut_pairs != 0)
         $display("tb_top: output frame of block %0d cut in cycle %0d after %0d row pairs",
                  model.deframer.block, cycle, model.deframer.cut_pairs);
@@ -618,6 +627,10 @@ package acf_tb_rx_pkg;
 
       // Client words, received BEI at row pair 0, finished frames
       for (int i = clients_before; i < model.deframer.clients.size(); i++) begin
+        // Receive bypass leaves the line errors in the frame counter, by which the
+        // scoreboard finds the frame on the line, so trust such a counter only in sequence
+        counter_unsure[model.deframer.clients[i].frame] = model.deframer.frame_bypass &&
+            model.deframer.clients[i].counter != model.deframer.reference + 1;
         clients.push_back(model.deframer.clients[i]);
         if (keep_history) history.push_back(model.deframer.clients[i]);
       end
@@ -652,6 +665,8 @@ package acf_tb_rx_pkg;
     int latency_low;
     int latency_high;
     int latency_wrong;
+    int latency_unsure;
+    int latency_high_cycle;
     int latency_by_slot[int];
     int latency_w;
     bit check_latency;
@@ -719,6 +734,10 @@ package acf_tb_rx_pkg;
       int latency;
       int rx_cycle;
       counter = int'(expected.counter);
+      if (predictor.counter_unsure.exists(expected.frame) && predictor.counter_unsure[expected.frame]) begin
+        latency_unsure++;
+        return;
+      end
       if (!line.frame_start.exists(counter)) return;
       start = line.frame_start[counter];
       offset = line.frame_offset[counter];
@@ -727,7 +746,10 @@ package acf_tb_rx_pkg;
           (offset + line_bit_of(first % int'(INFO_W))) / int'(LINE_W);
       latency = cycle - rx_cycle;
       if (latency < latency_low) latency_low = latency;
-      if (latency > latency_high) latency_high = latency;
+      if (latency > latency_high) begin
+        latency_high = latency;
+        latency_high_cycle = cycle;
+      end
       latency_by_slot[expected.slot] = latency;
       if (check_latency && latency != port_latency(latency_w, expected.slot, offset)) begin
         latency_wrong++;

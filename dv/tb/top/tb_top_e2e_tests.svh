@@ -127,6 +127,16 @@
     return in_frame;
   endfunction
 
+  // BDI from the model: out of frame, in receive reset or in loss of multiframe
+  function automatic bit model_bdi(longint cycle);
+    longint left;
+    bit lomf;
+    lomf = 1'b0;
+    foreach (rx_env.predictor.lomf_changes[i])
+    if (rx_env.predictor.lomf_changes[i].cycle <= cycle) lomf = rx_env.predictor.lomf_changes[i].amount != 0;
+    return !model_in_frame(cycle, left) || lomf;
+  endfunction
+
   // Uncorrectable count of the last model frame output since the receiver last left frame
   function automatic int model_bei(longint cycle, const ref longint ends[$], const ref int counts[$]);
     int value;
@@ -165,9 +175,8 @@
       ok = 1'b1;
       foreach (env.scoreboard.feedback[f]) begin
         longint at;
-        longint left;
         at = longint'(env.scoreboard.feedback[f].cycle - delay);
-        if (env.scoreboard.feedback[f].bdi == model_in_frame(at, left) ||
+        if (env.scoreboard.feedback[f].bdi != model_bdi(at) ||
             env.scoreboard.feedback[f].bei != model_bei(at, ends, counts)) begin
           ok = 1'b0;
           if (delay == 0) first_bad = f;
@@ -184,6 +193,44 @@
     if (found != NO_DELAY)
       env.report.note($sformatf("BDI and BEI of %0d transmit frames follow the receive model %0d cycles before the frame start",
                                 env.scoreboard.feedback.size(), found));
+    else report_feedback_miss(ends, counts);
+  endfunction
+
+  // Give the first mismatching frame at the delay that explains the most frames
+  function automatic void report_feedback_miss(const ref longint ends[$], const ref int counts[$]);
+    int best;
+    int fewest;
+    fewest = -1;
+    best = 0;
+    for (int delay = -FRAME_WORDS; delay <= FRAME_WORDS; delay++) begin
+      int wrong;
+      wrong = 0;
+      foreach (env.scoreboard.feedback[f]) begin
+        longint at;
+        at = longint'(env.scoreboard.feedback[f].cycle - delay);
+        if (env.scoreboard.feedback[f].bdi != model_bdi(at) ||
+            env.scoreboard.feedback[f].bei != model_bei(at, ends, counts))
+          wrong++;
+      end
+      if (fewest < 0 || wrong < fewest) begin
+        fewest = wrong;
+        best = delay;
+      end
+    end
+    foreach (env.scoreboard.feedback[f]) begin
+      longint at;
+      at = longint'(env.scoreboard.feedback[f].cycle - best);
+      if (env.scoreboard.feedback[f].bdi == model_bdi(at) &&
+          env.scoreboard.feedback[f].bei == model_bei(at, ends, counts))
+        continue;
+      rx_env.scoreboard.record_failure(env.scoreboard.feedback[f].cycle, $sformatf(
+                                       "BDI %0d BEI %0d", model_bdi(at), model_bei(at, ends, counts)),
+                                       $sformatf("BDI %0d BEI %0d", env.scoreboard.feedback[f].bdi,
+                                                 env.scoreboard.feedback[f].bei));
+      break;
+    end
+    env.report.note($sformatf("BDI and BEI: %0d of %0d transmit frames differ at the best delay %0d",
+                              fewest, env.scoreboard.feedback.size(), best));
   endfunction
 
   // Require the steady port latency of one W over a few frames

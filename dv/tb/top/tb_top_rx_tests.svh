@@ -718,8 +718,12 @@
     env.report.note($sformatf(
                     "receive latency at the ports %0d..%0d cycles, limit W x 320 + 64 = %0d",
                     board.latency_low, board.latency_high, 320 * board.latency_w + PORT_LAT_LIMIT));
+    if (board.latency_unsure != 0)
+      env.report.note($sformatf("%0d client words of bypassed frames with a counter out of sequence not timed",
+                                board.latency_unsure));
     env.report.check(board.latency_high <= 320 * board.latency_w + PORT_LAT_LIMIT, $sformatf(
-                     "receive latency %0d above W x 320 + 64 = %0d", board.latency_high,
+                     "receive latency %0d in cycle %0d above W x 320 + 64 = %0d",
+                     board.latency_high, board.latency_high_cycle,
                      320 * board.latency_w + PORT_LAT_LIMIT));
     if (board.check_latency)
       env.report.check(board.latency_wrong == 0, $sformatf(
