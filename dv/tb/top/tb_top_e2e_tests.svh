@@ -137,6 +137,20 @@
     return !model_in_frame(cycle, left) || lomf;
   endfunction
 
+  // The specification gives no latency from the counter comparison to loss of multiframe,
+  // so BDI may take either value within a frame of a change of the model's multiframe state
+  function automatic bit near_lomf_change(longint cycle);
+    foreach (rx_env.predictor.lomf_changes[i])
+    if (rx_env.predictor.lomf_changes[i].cycle >= cycle - FRAME_WORDS &&
+        rx_env.predictor.lomf_changes[i].cycle <= cycle + FRAME_WORDS)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit bdi_matches(bit bdi, longint cycle);
+    return bdi == model_bdi(cycle) || near_lomf_change(cycle);
+  endfunction
+
   // Uncorrectable count of the last model frame output since the receiver last left frame
   function automatic int model_bei(longint cycle, const ref longint ends[$], const ref int counts[$]);
     int value;
@@ -176,7 +190,7 @@
       foreach (env.scoreboard.feedback[f]) begin
         longint at;
         at = longint'(env.scoreboard.feedback[f].cycle - delay);
-        if (env.scoreboard.feedback[f].bdi != model_bdi(at) ||
+        if (!bdi_matches(env.scoreboard.feedback[f].bdi, at) ||
             env.scoreboard.feedback[f].bei != model_bei(at, ends, counts)) begin
           ok = 1'b0;
           if (delay == 0) first_bad = f;
@@ -190,10 +204,16 @@
                      "BDI and BEI of %0d transmit frames match the receive model at no single delay, first mismatch at zero delay in the frame at cycle %0d",
                      env.scoreboard.feedback.size(),
                      first_bad < 0 ? -1 : env.scoreboard.feedback[first_bad].cycle));
-    if (found != NO_DELAY)
-      env.report.note($sformatf("BDI and BEI of %0d transmit frames follow the receive model %0d cycles before the frame start",
-                                env.scoreboard.feedback.size(), found));
-    else report_feedback_miss(ends, counts);
+    if (found != NO_DELAY) begin
+      int loose;
+      loose = 0;
+      foreach (env.scoreboard.feedback[f])
+      if (near_lomf_change(longint'(env.scoreboard.feedback[f].cycle - found))) loose++;
+      env.report.note($sformatf("BDI and BEI of %0d transmit frames follow the receive model %0d cycles before the frame start, BDI of %0d free near a change of loss of multiframe",
+                                env.scoreboard.feedback.size(), found, loose));
+    end else begin
+      report_feedback_miss(ends, counts);
+    end
   endfunction
 
   // Give the first mismatching frame at the delay that explains the most frames
@@ -208,7 +228,7 @@
       foreach (env.scoreboard.feedback[f]) begin
         longint at;
         at = longint'(env.scoreboard.feedback[f].cycle - delay);
-        if (env.scoreboard.feedback[f].bdi != model_bdi(at) ||
+        if (!bdi_matches(env.scoreboard.feedback[f].bdi, at) ||
             env.scoreboard.feedback[f].bei != model_bei(at, ends, counts))
           wrong++;
       end
@@ -220,7 +240,7 @@
     foreach (env.scoreboard.feedback[f]) begin
       longint at;
       at = longint'(env.scoreboard.feedback[f].cycle - best);
-      if (env.scoreboard.feedback[f].bdi == model_bdi(at) &&
+      if (bdi_matches(env.scoreboard.feedback[f].bdi, at) &&
           env.scoreboard.feedback[f].bei == model_bei(at, ends, counts))
         continue;
       rx_env.scoreboard.record_failure(env.scoreboard.feedback[f].cycle, $sformatf(
@@ -229,8 +249,9 @@
                                                  env.scoreboard.feedback[f].bei));
       break;
     end
-    env.report.note($sformatf("BDI and BEI: %0d of %0d transmit frames differ at the best delay %0d",
-                              fewest, env.scoreboard.feedback.size(), best));
+    env.report.note($sformatf("BDI and BEI: %0d of %0d transmit frames differ at the best delay %0d, the model changed loss of multiframe %0d times",
+                              fewest, env.scoreboard.feedback.size(), best,
+                              rx_env.predictor.lomf_changes.size()));
   endfunction
 
   // Require the steady port latency of one W over a few frames
