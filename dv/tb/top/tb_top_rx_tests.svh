@@ -527,47 +527,12 @@
         ));
   endtask
 
-  // Write CTRL and read a register in the access that starts in the next cycle
-  task automatic write_then_read(logic [31:0] ctrl, logic [11:0] addr, output logic [31:0] rdata,
-                                 output int write_cycle, output int read_cycle);
-    @(negedge vif.clk);
-    vif.psel = 1'b1;
-    vif.penable = 1'b0;
-    vif.pwrite = 1'b1;
-    vif.paddr = REG_CTRL;
-    vif.pwdata = ctrl;
-    vif.pstrb = 4'hF;
-    @(negedge vif.clk);
-    vif.penable = 1'b1;
-    @(posedge vif.clk);
-    write_cycle = vif.cycle;
-    @(negedge vif.clk);
-    vif.penable = 1'b0;
-    vif.pwrite  = 1'b0;
-    vif.paddr   = addr;
-    vif.pwdata  = '0;
-    vif.pstrb   = '0;
-    @(negedge vif.clk);
-    vif.penable = 1'b1;
-    @(posedge vif.clk);
-    read_cycle = vif.cycle;
-    rdata = vif.prdata;
-    env.report.check(vif.pready === 1'b1 && vif.pslverr === 1'b0, $sformatf(
-                     "cycle %0d: read of 0x%03h with pready %b pslverr %b",
-                     read_cycle,
-                     addr,
-                     vif.pready,
-                     vif.pslverr
-                     ));
-    @(negedge vif.clk);
-    env.apb.idle();
-  endtask
-
   task automatic test_rx_srst();
     logic [31:0] value;
     int write_cycle;
     int read_cycle;
     int lock_cycle;
+    read_header();
     start_link(513, 1.0e-5);
 
     // Receive soft reset in mid-frame
@@ -593,7 +558,7 @@
 
     // Release and read STATUS in the next access
     env.ctrl[CTRL_RX_SRST] = 1'b0;
-    write_then_read(env.ctrl, REG_STATUS, value, write_cycle, read_cycle);
+    ctrl_write_read(env.ctrl, -1, REG_STATUS, write_cycle, value, read_cycle);
     env.report.check(
         read_cycle == write_cycle + 2, $sformatf(
         "read after the release completed in cycle %0d, write in %0d", read_cycle, write_cycle));
@@ -648,6 +613,13 @@
     env.gcc_sink.random = new(int'(step.sink_seed));
     env.gcc_sink.ready_percent = step.gcc_ready_percent;
     set_error_ratio(ratio_of(step.ratio_code));
+
+    // Expect drops from a step that overflows the receive GCC FIFO on, because the steps
+    // after it still receive its bytes
+    if (step.gcc_overflowed) begin
+      rx_env.scoreboard.gcc_lossy = 1'b1;
+      rx_env.gcc_drops_allowed = 1'b1;
+    end
   endtask
 
   // Frames output by the model so far
@@ -746,8 +718,12 @@
     env.report.note($sformatf(
                     "receive latency at the ports %0d..%0d cycles, limit W x 320 + 64 = %0d",
                     board.latency_low, board.latency_high, 320 * board.latency_w + PORT_LAT_LIMIT));
+    if (board.latency_unsure != 0)
+      env.report.note($sformatf("%0d client words of bypassed frames with a counter out of sequence not timed",
+                                board.latency_unsure));
     env.report.check(board.latency_high <= 320 * board.latency_w + PORT_LAT_LIMIT, $sformatf(
-                     "receive latency %0d above W x 320 + 64 = %0d", board.latency_high,
+                     "receive latency %0d in cycle %0d above W x 320 + 64 = %0d",
+                     board.latency_high, board.latency_high_cycle,
                      320 * board.latency_w + PORT_LAT_LIMIT));
     if (board.check_latency)
       env.report.check(board.latency_wrong == 0, $sformatf(
@@ -869,7 +845,6 @@
     int window;
     int mode;
     int lengths[3];
-    int carried;
     window = w;
     lengths = '{16, 96, 640};
     watchdog_cycles = (16 + w + 12) * FRAME_WORDS;
@@ -881,15 +856,11 @@
         } == 0)
       env.abort("scenario constraints failed");
     mode = rx_env.scenario.chan;
-    carried = rx_env.scenario.gcc_valid_percent;
     start_e2e(rx_env.scenario, w);
     rx_env.scoreboard.check_latency = 1'b1;
     place_bursts(rx_env.scenario);
 
-    // Place the longer bursts two frames apart, so that no two share adjacent blocks.
-    // Keep m_gcc fast enough for the highest GCC input of the earlier steps, because
-    // their bytes are still in the receive latency of over two frames when a step
-    // starts, and a slower sink would overflow the FIFO.
+    // Place the longer bursts two frames apart, so that no two share adjacent blocks
     for (int i = 1; i < 3; i++) begin
       env.wait_frames(2);
       if (rx_env.scenario.randomize() with {
@@ -898,10 +869,8 @@
             burst_length == lengths[i];
             burst_blocks == 1;
             gcc_overflow == 0;
-            gcc_ready_percent >= ((carried < 80) ? carried : 80) + 12;
           } == 0)
         env.abort("scenario constraints failed");
-      if (rx_env.scenario.gcc_valid_percent > carried) carried = rx_env.scenario.gcc_valid_percent;
       apply_scenario(rx_env.scenario);
       place_bursts(rx_env.scenario);
     end
