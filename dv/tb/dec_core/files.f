@@ -6,6 +6,7 @@ rtl/rx/acf_syn_gen.sv
 dv/model/acf_model_pkg.sv
 dv/model/acf_rx_model_pkg.sv
 dv/tb/common/acf_unit_tb_pkg.sv
+dv/tb/dec_core/acf_dec_core_flush_pkg.sv
 dv/checkers/acf_syn_gen_chk.sv
 dv/checkers/acf_dec_lane_chk.sv
 dv/tb/syn_gen/acf_syn_gen_bind.sv

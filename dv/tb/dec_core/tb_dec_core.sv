@@ -7,6 +7,7 @@ module tb_dec_core;
   import acf_model_pkg::*;
   import acf_rx_model_pkg::*;
   import acf_unit_tb_pkg::*;
+  import acf_dec_core_flush_pkg::*;
 
   localparam int NO_EVENT = -1;
   localparam int IDLE_BEFORE = 7;
@@ -24,6 +25,8 @@ module tb_dec_core;
     int  break_frame[$];
     int  break_pair[$];
     bit  break_by_srst[$];
+    int  break_epoch[$];
+    int  break_phase[$];
     int  error_block[$];
     int  error_row[$];
     int  error_column[$];
@@ -128,6 +131,7 @@ module tb_dec_core;
   probe_t probes[$];
 
 `include "tb_dec_core_corner.svh"
+`include "tb_dec_core_flush.svh"
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -221,6 +225,8 @@ module tb_dec_core;
     config_value.break_frame.delete();
     config_value.break_pair.delete();
     config_value.break_by_srst.delete();
+    config_value.break_epoch.delete();
+    config_value.break_phase.delete();
     config_value.error_block.delete();
     config_value.error_row.delete();
     config_value.error_column.delete();
@@ -293,6 +299,10 @@ module tb_dec_core;
     longint frame_base;
     longint n;
     bit lost;
+    bit was_running;
+    int epoch_before;
+    longint elapsed;
+    int w_before;
 
     random  = new(seed * 7919 + 17);
     channel = new(seed * 31 + 5, 0, config_value.ratio);
@@ -399,6 +409,7 @@ module tb_dec_core;
           gen_block = 0;
           gen_cycle.delete();
           out_block = 0;
+          lock_pairs = 0;
         end
       end
 
@@ -408,8 +419,15 @@ module tb_dec_core;
         gen_cycle[WORDS_PER_FRAME*gen_block+int'(gen_upd_write.pair)] = cycle;
       end
 
+      was_running = model.running;
+      epoch_before = model.epoch;
+      elapsed = model.now - model.epoch_start;
+      w_before = model.w_now;
       expected = model.step(in);
+      if (was_running && !model.running)
+        note_flush(config_value, in.srst, epoch_before, elapsed, w_before);
       compare_outputs(expected);
+      count_lock_pairs();
       deferred_model += expected.deferred;
       deferred_dut += core_ctl_deferred;
       take_latency(window_deframer_word);
@@ -452,6 +470,7 @@ module tb_dec_core;
     report.note($sformatf("%0d frames output in %0d locks", frames_out, lock));
     report.check(model.errors == 0, $sformatf("%0d model invariant errors", model.errors));
     report.passed += model.checks - model.errors;
+    flush_finish(config_value);
   endtask
 
   initial begin
@@ -492,6 +511,13 @@ module tb_dec_core;
     gen_block = 0;
     out_block = 0;
     watchdog = 100_000;
+    flush_w = 0;
+    flushes_seen = 0;
+    flushes_steady = 0;
+    flush_mismatches = 0;
+    lock_pairs = 0;
+    lock_pairs_low = 1 << 30;
+    flush_cover = new();
     bch = new();
     tx = new(bch);
 
@@ -575,7 +601,8 @@ module tb_dec_core;
           config_value.out_frames   = 8;
         end
         default:
-        if (!corner_config(test, config_value, clean)) $fatal(1, "tb_dec_core: unknown test %s", test);
+        if (!flush_config(test, config_value) && !corner_config(test, config_value, clean))
+          $fatal(1, "tb_dec_core: unknown test %s", test);
       endcase
     end
 

@@ -87,7 +87,7 @@ the receive scenario covergroup.
 | Closing store, AR-6 | `c_closing_stored`, `c_closing_lost` |
 | Column patterns, AR-1 | `c_syn_group_8_forward` |
 | Tail merge, AR-2 | `c_merge_popping`, `c_tail_append_popping`, `c_merge_below_append`, `c_forward_two_entries` |
-| Loss of frame and reset | `c_flush_srst_in_frame`, `c_flush_lof_in_frame` |
+| Loss of frame and reset | `c_flush_srst_in_frame`, `c_flush_lof_in_frame`, and `flush_cg` of the decoding-core testbench |
 | DR-6 | `c_chan_switch` in the deframer checker |
 | DR-7 | `c_flush_held_words`, `c_inactive_drop` in the client adapter checker |
 | DR-8 | `c_gcc_held_in_srst` in the deframer checker |
@@ -108,6 +108,26 @@ Catch-up is taken as a second row pair at the
 window output within the last two frames. A GCC byte valid during RX_SRST
 must have been offered before the reset, because the deframer checker asserts
 that `m_gcc_tvalid` never rises in it.
+
+The decoding-core testbench places every flush that the model sees in its
+epoch. `flush_cg` counts the flushes of full-window epochs at W = 2 and 6 by
+kind, by slot and by slot cycle range (the read of issue cycle 0, the other
+issue cycles before the first acceptance, the first acceptance, issue with
+acceptance, acceptance after the last issue, the last acceptance, its own
+write-backs, the drain and the last cycle of the slot), with the cycles after
+the last slot as a range of their own. The flush sweeps of `make regress`
+also build `sweep_cg`, which counts every epoch phase and every slot cycle by
+kind and W. The tests of `make test` never build it, so its bins are not in
+their data. To see the phases that a sweep hit, point the coverage script at
+the regress build and read `bins.txt`:
+
+```
+make regress
+TEST_BUILD_DIR=build/regress BUILD_DIR=build/regress/coverage dv/scripts/run_coverage.sh
+```
+
+That check fails on the points that only the tests of `make test` hit, as for
+any part of the list.
 
 ## Exclusions
 
