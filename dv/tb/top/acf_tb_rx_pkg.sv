@@ -90,6 +90,15 @@ package acf_tb_rx_pkg;
     int lock;
   } gcc_expect_t;
 
+  // Core flush in the model, placed in its epoch
+  typedef struct {
+    longint cycle;
+    bit srst;
+    int epoch;
+    int phase;
+    int w;
+  } core_flush_t;
+
   // Scenario of one step of an end-to-end run
   class acf_tb_scenario;
     rand int w;
@@ -474,6 +483,7 @@ package acf_tb_rx_pkg;
     longint uncorr_frames;
     longint corrected_bits;
     int highest_w;
+    core_flush_t core_flushes[$];
 
     function new(acf_bch code, acf_tx_model tx, acf_tb_report report_in);
       model = new(code, tx);
@@ -544,6 +554,9 @@ package acf_tb_rx_pkg;
       int clients_before;
       int lock_before;
       int gcc_before;
+      bit running_before;
+      core_flush_t flush;
+      longint elapsed;
 
       if (!started) begin
         model.core.now = cycle;
@@ -567,7 +580,26 @@ package acf_tb_rx_pkg;
       clients_before = model.deframer.clients.size();
       lock_before = model.deframer.lock_count;
       gcc_before = model.deframer.gcc_frames;
+      running_before = model.core.running;
+      flush.cycle = cycle;
+      flush.srst = srst;
+      flush.epoch = model.core.epoch;
+      flush.w = model.core.w_now;
+      elapsed = model.core.now - model.core.epoch_start;
       out = model.step(in);
+
+      // Place a flush of the running core in its epoch
+      if (running_before && !model.core.running) begin
+        flush.phase = int'(elapsed);
+        if (flush.epoch == 1 && elapsed >= longint'(START_TO_EPOCH)) begin
+          flush.epoch = 2;
+          flush.phase = int'(elapsed) - START_TO_EPOCH;
+        end else if (flush.epoch >= 2 && elapsed >= longint'(EPOCH_CYCLES)) begin
+          flush.epoch++;
+          flush.phase = int'(elapsed) - EPOCH_CYCLES;
+        end
+        core_flushes.push_back(flush);
+      end
 
       // A frame cut in the same cycle as its GCC field arrived is cut as well
       if (model.deframer.gcc_frames != gcc_before) take_gcc(cycle, lock_before);

@@ -963,6 +963,104 @@
     note_frames_started();
   endtask
 
+  // Model cycles from the negedge that starts a CTRL write to the core flush it causes
+  localparam int SRST_LEAD = 3;
+
+  // Wait for a full-window epoch of the model core, so that a CTRL write started
+  // now flushes the core in the given epoch phase
+  task automatic wait_core_phase(int w, int phase);
+    acf_core_model core;
+    int stop;
+    core = rx_env.predictor.model.core;
+    stop = vif.cycle + (w + 12) * FRAME_WORDS;
+    forever begin
+      longint elapsed;
+      @(negedge vif.clk);
+      if (vif.cycle > stop) env.abort($sformatf("no full-window epoch at W = %0d to flush in", w));
+      if (!core.running || core.epoch < w + 2 || core.w_now != w) continue;
+      elapsed = core.now - core.epoch_start;
+      if ((elapsed + SRST_LEAD) % acf_core_pkg::EPOCH_CYCLES == phase) return;
+    end
+  endtask
+
+  // Describe a flush by its slot and slot cycle
+  function automatic string flush_place(core_flush_t flush);
+    int slot;
+    slot = flush.phase / SLOT_CYCLES;
+    if (slot >= int'(acf_core_pkg::slots_in_epoch(flush.w)))
+      return $sformatf("epoch %0d phase %0d, after the last slot", flush.epoch, flush.phase);
+    return $sformatf("epoch %0d phase %0d, slot %0d cycle %0d", flush.epoch, flush.phase, slot,
+                     flush.phase - SLOT_CYCLES * slot);
+  endfunction
+
+  // Receive soft resets in chosen phases of full-window epochs, then a loss of frame,
+  // each followed by a re-lock and output checked against the model
+  task automatic test_rx_flush(int w);
+    int window;
+    int phases[$];
+    int first_flush;
+    core_flush_t flush;
+    window = w;
+    if (w == W_MIN) phases = '{52, 153, 318};
+    else phases = '{0, 260};
+    watchdog_cycles = (20 + (w + 6) * (phases.size() + 2)) * FRAME_WORDS;
+    if (rx_env.scenario.randomize() with {
+          w == window;
+          ratio_code == 2;
+          burst_length == 0;
+          gcc_overflow == 0;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_e2e(rx_env.scenario, w);
+    wait_output_frames(1, (w + 8) * FRAME_WORDS);
+
+    // Soft resets, each released after a random hold
+    foreach (phases[i]) begin
+      first_flush = rx_env.predictor.core_flushes.size();
+      wait_core_phase(w, phases[i]);
+      rx_reset(1'b1);
+      env.wait_cycles(4 + line_random.below(FRAME_WORDS));
+      rx_reset(1'b0);
+      env.report.check(rx_env.predictor.core_flushes.size() == first_flush + 1, $sformatf(
+                       "RX_SRST for phase %0d: %0d core flushes in the model, expected 1",
+                       phases[i], rx_env.predictor.core_flushes.size() - first_flush));
+      if (rx_env.predictor.core_flushes.size() > first_flush) begin
+        flush = rx_env.predictor.core_flushes[first_flush];
+        env.report.note($sformatf("RX_SRST flushed the core in cycle %0d, %s", flush.cycle,
+                                  flush_place(flush)));
+        env.report.check(flush.srst && flush.phase == phases[i] && flush.w == w &&
+                         flush.epoch >= w + 2, $sformatf(
+                         "RX_SRST flush in %s at w %0d, planned phase %0d at w %0d",
+                         flush_place(flush), flush.w, phases[i], w));
+      end
+      wait_output_frames(1, (w + 10) * FRAME_WORDS);
+    end
+
+    // Loss of frame by a moved offset, once the window is full again
+    first_flush = rx_env.predictor.core_flushes.size();
+    wait_core_phase(w, 0);
+    line.channel.offset = (line.channel.offset + 1 + line_random.below(LINE_W - 1)) % LINE_W;
+    env.report.note($sformatf("offset moved to %0d in cycle %0d", line.channel.offset, vif.cycle));
+    for (int c = 0; c < 8 * FRAME_WORDS && rx_env.predictor.core_flushes.size() == first_flush; c++)
+      @(posedge vif.clk);
+    wait_output_frames(1, (w + 10) * FRAME_WORDS);
+    env.report.check(rx_env.predictor.core_flushes.size() == first_flush + 1, $sformatf(
+                     "loss of frame: %0d core flushes in the model, expected 1",
+                     rx_env.predictor.core_flushes.size() - first_flush));
+    if (rx_env.predictor.core_flushes.size() > first_flush) begin
+      flush = rx_env.predictor.core_flushes[first_flush];
+      env.report.note($sformatf("loss of frame flushed the core in cycle %0d, %s", flush.cycle,
+                                flush_place(flush)));
+      env.report.check(!flush.srst && flush.w == w && flush.epoch >= w + 2, $sformatf(
+                       "loss-of-frame flush in %s at w %0d, expected a full window of %0d",
+                       flush_place(flush), flush.w, w));
+    end
+    wait_output_phase(150);
+    rx_env.read_counters();
+    finish_e2e(1'b0, 1);
+    check_first_frames();
+  endtask
+
   // RX_FRAMES reads beside the frames whose output started, cut frames included
   function automatic void note_frames_started();
     string values;
@@ -1254,6 +1352,8 @@
         "rx_srst": test_rx_srst();
         "rx_relock_1e-3": test_rx_relock(2);
         "rx_relock_2e-3": test_rx_relock(3);
+        "rx_flush_w2": test_rx_flush(W_MIN);
+        "rx_flush_w6": test_rx_flush(W_MAX);
         "rx_gcc_e2e": test_rx_gcc();
         "rx_first_frame": test_rx_first_frame();
         "rx_w_change_6_2": test_rx_w_change();
