@@ -52,6 +52,7 @@ module acf_syn_inv_chk
 
   // Stream and set bookkeeping
   bit stream_locked;
+  bit [GEN_LAT:0] locked_history;
   int stream_block;
   int forming_set;
   int held_set[SET_MEMS];
@@ -493,6 +494,7 @@ module acf_syn_inv_chk
     output_ok = 1'b1;
     if (!rst_n) begin
       stream_locked  = 1'b0;
+      locked_history = '0;
       stream_block   = 0;
       result_valid_q = '0;
       bypass_q       = '0;
@@ -530,12 +532,16 @@ module acf_syn_inv_chk
           take_pair(stream_block, int'(align_window_pair.word), align_window_pair.data);
       end
 
+      // Name a set by the lock of its pair 0 at the aligner, GEN_LAT cycles before its
+      // write, because a loss of frame in the next three pairs must not hide the write
+      locked_history = {locked_history[GEN_LAT-1:0], stream_locked};
+
       if (sched_core_flush) begin
         forget_sets();
       end else begin
 
         // Name the set of each generator write of pair 0
-        if (gen_upd_write.valid && gen_upd_write.pair == '0 && stream_locked) begin
+        if (gen_upd_write.valid && gen_upd_write.pair == '0 && locked_history[GEN_LAT]) begin
           int mem;
           if (stream_block != forming_set + 1) begin
             numbering_ok = 1'b0;
