@@ -1,0 +1,1027 @@
+===============
+Sign-off report
+===============
+
+This report gives the synthesis, layout, gate-level and decoding figures
+behind the results of the README. Each figure names the make target that
+measured it, and a figure taken on earlier RTL says so. Synthesis timing is
+before placement, at the slow corner with an ideal clock. Layout timing is
+after detailed routing with extracted parasitics.
+
+Verification
+============
+
+The table gives what each part of the block is checked by. Every test is in
+``dv/tests/tests.txt`` and runs in ``make test`` unless it names ``make
+regress``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Part
+     - Checks
+   * - Transmit path
+     - Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model
+   * - Receive front end
+     - Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level
+   * - Decoding core
+     - Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In ``acf_top``. The core with the syndrome generator matches the reference model in every cycle on every output in the ``dec_core_*`` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (``dec_core_shrink_fail_6-2``, ``dec_core_catchup_6-4``, ``dec_core_accept_w2``, ``dec_core_store_full_w2``, ``dec_core_burst_16_adjacent_w2``, ``dec_core_miscorrect_w2``). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that ``m_client_tvalid`` is high in exactly the cycles of the slot map. Loss of frame and RX_SRST are placed in chosen slots and slot-cycle ranges of full-window epochs at W = 2 and W = 6, each checked against the epoch and phase in which the model flushes, compared in every cycle with the core checkers bound and followed by a re-lock (``dec_core_flush_*``). ``make regress`` places them in every slot cycle (``dec_core_flush_cycles_*``, run once and passed) and in all 320 epoch phases (``dec_core_flush_sweep_*``, not yet run). End to end, RX_SRST lands in chosen slot phases and a loss of frame in slot 0 cycle 8, the only phase a loss of frame at the ports can reach (``rx_flush_w2``, ``rx_flush_w6``)
+   * - Receive output
+     - Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (``rx_clean_*``, ``rx_ratio_*``, ``rx_burst_*``, ``rx_w_change_*``, ``rx_relock_*``, ``rx_gcc_e2e``, ``rx_first_frame``). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (``cn_marker_1279``, ``cn_marker_errors``). Writes of the receive shadow registers around the frame boundary, the frames a PRE_FEC run counts and the frame from which a new FEC_BYPASS applies to the output and to MODE_MISMATCH are checked frame by frame (``rx_bound_*``). W written in every cycle from four before to two after the receive frame boundary, around the epoch start and at boundaries two cycles before and after an epoch start is checked for the epoch that adopts it, in the model and in STATUS.W_IN_USE, with every output block start checked against the output timing rule (``rx_bound_w``). CLIENT_LOOPBACK switched on and off at the same offsets is checked on ``m_client`` in every cycle (``rx_bound_loopback``). A PRE_FEC run cut by loss of frame or RX_SRST in the output pause after its 64th frame is dropped, as specified (``rx_pre_fec_cut_lof``, ``rx_pre_fec_cut_srst``)
+   * - Line side and resets
+     - PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (``ln_err_*``, ``ln_prbs_burst``), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (``gl_*``). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset, and the PRBS generator and the error insertion restarting at word 0 of frame 0 after each TX_SRST (``ln_*_srst``, ``ln_rst_n*``, ``rs_*``, ``tx_srst_line``, ``tx_srst_prbs``)
+   * - Monitor and control
+     - APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (``mn_*``). Both testbenches take the register offsets and fields from ``sw/acf_regs.h``, and every top-level test compares the header with the registers first. Every read of a counter and of IRQ_STATUS, the IRQ_STATUS register and ``irq`` in every cycle are compared with a prediction from the model at the cycle that the interface specification gives for each counter and interrupt bit, with no fitted delay. GCC_DROP and its interrupt bit are checked read by read against a replay of the 512-byte FIFO (``mn_rx_gcc_drop``, ``mn_rx_counters``, ``mn_rx_irq``)
+   * - Document
+     - Contents
+   * - `doc/interface.rst`
+     - Ports, frame and code format, scrambler, channelization, registers, resets
+   * - `doc/architecture.rst`
+     - Microarchitecture, including the exact decoding schedule
+   * - `doc/design_review.rst`
+     - Faults found in the plan, their fixes and the tests that cover them
+   * - `sw/acf_regs.h`
+     - Register header for software
+
+Decoding in the reference model
+===============================
+
+Decoding in the model after the acceptance was pipelined, three frames per
+case, residual bits and deferred lanes before and after (``make test``,
+``rx_model_ratio_*``). Row bursts of 16, 96 and 640 bits, a 16-row column burst
+and an error at every 1,280th line bit are corrected completely with no
+deferred lane at every W (``rx_model_burst_*``, ``rx_model_column_16``,
+``rx_model_period_1280``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input error ratio
+     - W = 2
+     - W = 3
+     - W = 4
+     - W = 5
+     - W = 6
+   * - 1e-4, old and new
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+   * - 1e-3, old
+     - 4 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+   * - 1e-3, new
+     - 4 / 6
+     - 0 / 6
+     - 0 / 6
+     - 0 / 7
+     - 0 / 7
+   * - 2e-3, old
+     - 190 / 3
+     - 48 / 2
+     - 6 / 2
+     - 2 / 2
+     - 0 / 2
+   * - 2e-3, new
+     - 190 / 19
+     - 48 / 19
+     - 6 / 26
+     - 2 / 29
+     - 0 / 33
+   * - 4e-3, old
+     - 3,687 / 0
+     - 3,416 / 0
+     - 3,228 / 0
+     - 3,187 / 0
+     - 3,033 / 0
+   * - 4e-3, new
+     - 3,690 / 9
+     - 3,416 / 9
+     - 3,229 / 11
+     - 3,188 / 12
+     - 3,037 / 13
+
+
+Nearly every new deferral comes from the limit of two groups per syndrome
+queue and cycle.
+
+Closing flips, the slot-0 flips into the block that closes after slot 0, rank
+first in the flip-map queues, and in slot 0 a forward word leaves one entry of
+its queue free for them. A closing flip that the queues still cannot take is
+kept in the closing store of 16 entries and applied by the output merge
+(architecture document, section Closing flips). The table gives the model's
+residual bits, deferred lanes and lost closing flips for three frames per
+case, before the queue rule, with the queue rule alone and with the closing
+store (``make test``, ``rx_model_ratio_*``, ``rx_model_squeeze_*``). A lost closing
+flip was called a deferred closing flip before the store. The model checks in
+every run that a closing flip is lost only in an issue cycle whose closing
+flips and held store entries exceed 16, and the squeeze tests fail on any lost
+closing flip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rule
+     - W = 2
+     - W = 3
+     - W = 4
+     - W = 5
+     - W = 6
+   * - ``rx_model_ratio_1e-3``
+     - all three
+     - 4 / 6 / 0
+     - 0 / 6 / 0
+     - 0 / 6 / 0
+     - 0 / 7 / 0
+     - 0 / 7 / 0
+   * - ``rx_model_ratio_2e-3``
+     - before
+     - 190 / 19 / 2
+     - 48 / 19 / 0
+     - 6 / 26 / 0
+     - 2 / 29 / 0
+     - 0 / 33 / 0
+   * - ``rx_model_ratio_2e-3``
+     - queue rule and store
+     - 188 / 24 / 0
+     - 48 / 20 / 0
+     - 6 / 27 / 0
+     - 2 / 30 / 0
+     - 0 / 34 / 0
+   * - ``rx_model_ratio_4e-3``
+     - before
+     - 3,690 / 9 / 3
+     - 3,416 / 9 / 0
+     - 3,229 / 11 / 0
+     - 3,188 / 12 / 0
+     - 3,037 / 13 / 0
+   * - ``rx_model_ratio_4e-3``
+     - queue rule
+     - 3,688 / 10 / 1
+     - 3,416 / 8 / 0
+     - 3,229 / 10 / 0
+     - 3,188 / 11 / 0
+     - 3,034 / 12 / 0
+   * - ``rx_model_ratio_4e-3``
+     - store
+     - 3,687 / 9 / 0
+     - 3,416 / 8 / 0
+     - 3,229 / 10 / 0
+     - 3,188 / 11 / 0
+     - 3,034 / 12 / 0
+   * - ``rx_model_squeeze_1e-3``
+     - before
+     - 224 / 146 / 103
+     - 4 / 133 / 0
+     - 0 / 120 / 0
+     - 2 / 153 / 0
+     - 0 / 203 / 0
+   * - ``rx_model_squeeze_1e-3``
+     - queue rule
+     - 154 / 97 / 8
+     - 4 / 120 / 0
+     - 0 / 110 / 0
+     - 0 / 129 / 0
+     - 0 / 170 / 0
+   * - ``rx_model_squeeze_1e-3``
+     - store
+     - 146 / 89 / 0
+     - 4 / 120 / 0
+     - 0 / 110 / 0
+     - 0 / 129 / 0
+     - 0 / 170 / 0
+   * - ``rx_model_squeeze_4e-3``
+     - before
+     - 4,728 / 3 / 1
+     - 4,635 / 2 / 0
+     - 4,615 / 5 / 0
+     - 4,570 / 6 / 0
+     - 4,489 / 7 / 0
+   * - ``rx_model_squeeze_4e-3``
+     - queue rule and store
+     - 4,727 / 3 / 0
+     - 4,635 / 2 / 0
+     - 4,615 / 4 / 0
+     - 4,570 / 5 / 0
+     - 4,489 / 7 / 0
+   * - ``rx_model_squeeze_rows4_4e-3``
+     - store
+     - 4,837 / 2 / 0
+     - 4,701 / 9 / 0
+     - 4,719 / 13 / 0
+     - 4,654 / 12 / 0
+     - 4,681 / 19 / 0
+
+
+The figures before the queue rule come from a scratch copy of the model with
+the old ranking and without the kept entry, run with the same stimulus. The
+store keeps 1 closing flip at W = 2 in ``rx_model_ratio_4e-3``, 8 in
+``rx_model_squeeze_1e-3`` and 5 in ``rx_model_squeeze_rows4_4e-3``, whose clusters
+put four stalled rows of one backward queue into one issue cycle, and it never
+holds more than 4 entries in these runs. At W = 3 to 6 the clusters and trains
+are corrected before slot 0 of the closing epoch, so no closing flip is at risk
+there. At 4e-3 the rows of the forward trains mostly fail to decode, so the
+1e-3 run is the one that loads the flip-map queues. At 1e-4 nothing is
+deferred with any rule. A stored flip leaves its crossing syndrome as it was,
+and the retire scan counts every row that holds one, so such a row marks its
+frame although the bit is corrected.
+
+Pre-FEC error ratio estimate
+============================
+
+PRE_FEC as an estimate of the input error ratio, over 64 frames (26,214,400
+line bits) through line loopback (``make test``, ``ln_err_*``). PRE_FEC counts the
+bits that the decoder corrected, so it follows the input ratio only while the
+decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Injected ratio
+     - Injection
+     - PRE_FEC
+     - Estimate
+   * - 1e-5
+     - random channel errors
+     - 256
+     - 9.77e-6
+   * - 1e-4
+     - ERR_GAP 10,000
+     - 2,621
+     - 1.00e-4
+   * - 1e-3
+     - ERR_GAP 1,000
+     - 26,214
+     - 1.00e-3
+   * - 1e-2
+     - ERR_GAP 100
+     - 1,330
+     - 5.07e-5, not an estimate, 78 frames uncorrectable
+
+
+Synthesis
+=========
+
+The table below comes from the last full run of ``make synth``, with three
+rows taken again on the present RTL by ``make unit-synth`` with the same unit
+rules. The closing store was rebuilt for this release. It keeps the block slot
+in each entry instead of dividing the flip-map address by 20, and it places its
+stored bits as a decode of each entry's bit index, masked by the entry's hit and
+column match and XORed over the entries. The generic netlist has 18,592
+multiplexers against 136,573 before, and ABC maps it in 424 s to 124,651 cells
+with 1,497 ps of slack (``make unit-synth UNIT=acf_close_store
+UNIT_LIST=syn/acf_close_store_unit.f``). Its worst path runs from the entries
+through the count of free entries below each entry.
+
+Data registers of 32 bits or more now load only with the valid of their stage,
+or carry a one-line reason where they load every cycle (the line input, which
+has no valid, and the pipeline control). Yosys infers no clock gates, so each
+enabled flop maps to a flop behind a multiplexer. The output merge grew from
+74,351 to 107,705 cells with its enables and has 1,537 ps of slack
+(``make unit-synth UNIT=acf_out_merge UNIT_LIST=syn/acf_synth.f``). A flow
+that infers clock gates turns these multiplexers into gating cells. The rows of
+the line stage, the aligner and the control unit predate their enables.
+
+The core flush is now decided a cycle ahead in the scheduler and registered in
+every unit that uses it, in each syndrome queue and in each flip-map bank, so it
+leaves a flop near its loads. The scheduler maps to 542 cells and 68 flops with
+2,209 ps of slack (``make unit-synth UNIT=acf_iter_sched
+UNIT_LIST=rtl/core/acf_dec_core.f``). The other rows predate this change, and
+the top has not been timed since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Target
+     - Instances
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack at 3.0 ns (ps)
+   * - acf_ctl
+     - ``make synth``
+     - 1
+     - 4,726
+     - 832
+     - 0
+     - 1,695
+   * - acf_client_tx
+     - ``make synth``
+     - 1
+     - 91,878
+     - 15,492
+     - 0
+     - 2,391
+   * - acf_tx_framer
+     - ``make synth``
+     - 1
+     - 32,344
+     - 7,902
+     - 0
+     - 2,146
+   * - acf_stc_encoder
+     - ``make synth``
+     - 1
+     - 314,998
+     - 48,950
+     - 0
+     - 2,238
+   * - acf_line_stage
+     - ``make synth``
+     - 1
+     - 62,790
+     - 5,999
+     - 0
+     - 1,253
+   * - acf_frame_aligner
+     - ``make synth``
+     - 1
+     - 196,403
+     - 9,160
+     - 0
+     - 1,694
+   * - acf_syn_gen
+     - ``make synth``
+     - 1
+     - 317,524
+     - 46,464
+     - 0
+     - 2,253
+   * - acf_iter_sched
+     - ``make unit-synth``
+     - 1
+     - 542
+     - 68
+     - 0
+     - 2,209
+   * - acf_set_mem
+     - ``make synth``
+     - 7
+     - 164,685
+     - 23,040
+     - 0
+     - 2,400
+   * - acf_lane_read_mux
+     - ``make synth``
+     - 1
+     - 3,880
+     - 551
+     - 0
+     - 2,610
+   * - acf_dec_lane, five stages
+     - ``make synth``
+     - 16
+     - 19,946
+     - 377
+     - 0
+     - 1,672
+   * - acf_accept_group
+     - ``make synth``
+     - 1
+     - 229,885
+     - 6,134
+     - 0
+     - 1,942
+   * - acf_accept_rank, with its port selections
+     - ``make synth``
+     - 1
+     - 550,724
+     - 21,327
+     - 0
+     - 402
+   * - acf_accept_syn_mux
+     - ``make synth``
+     - 256
+     - 1,144
+     - 0
+     - 0
+     - 2,703
+   * - acf_accept_fm_mux
+     - ``make synth``
+     - 160
+     - 457
+     - 0
+     - 0
+     - 2,720
+   * - acf_accept, with its port selections
+     - ``make synth``
+     - 1
+     - 205,396
+     - 0
+     - 0
+     - 1,063
+   * - acf_accept_word_mask
+     - ``make synth``
+     - 40
+     - 1,431
+     - 0
+     - 0
+     - 2,717
+   * - acf_accept_fm_port
+     - ``make synth``
+     - 160
+     - 366
+     - 0
+     - 0
+     - 2,737
+   * - acf_syn_queue
+     - ``make synth``
+     - 128
+     - 751
+     - 155
+     - 0
+     - 2,552
+   * - acf_gen_buffer
+     - ``make synth``
+     - 1
+     - 29,797
+     - 5,376
+     - 0
+     - 2,445
+   * - acf_set_write
+     - ``make synth``
+     - 1
+     - 108,139
+     - 566
+     - 0
+     - 2,519
+   * - acf_retire_scan
+     - ``make synth``
+     - 1
+     - 6,299
+     - 16
+     - 0
+     - 885
+   * - acf_block_table
+     - ``make synth``
+     - 1
+     - 701
+     - 126
+     - 0
+     - 2,551
+   * - acf_out_seq
+     - ``make synth``
+     - 1
+     - 768
+     - 105
+     - 0
+     - 2,256
+   * - acf_delay_line
+     - ``make synth``
+     - 1
+     - 38,210
+     - 6,434
+     - 40
+     - 1,748
+   * - acf_fm_bank, with its RAM macro
+     - ``make synth``
+     - 80
+     - 10,707
+     - 1,467
+     - 1
+     - 2,228
+   * - acf_flip_map, with its 80 banks
+     - ``make synth``
+     - 1
+     - 932,371
+     - 120,012
+     - 80
+     - 1,621
+   * - acf_close_store
+     - ``make unit-synth``
+     - 1
+     - 124,651
+     - 3,800
+     - 0
+     - 1,497
+   * - acf_out_merge
+     - ``make unit-synth``
+     - 1
+     - 107,705
+     - 17,463
+     - 0
+     - 1,537
+   * - acf_rx_deframer
+     - ``make synth``
+     - 1
+     - 63,502
+     - 13,697
+     - 0
+     - 1,929
+   * - acf_client_rx
+     - ``make synth``
+     - 1
+     - 80,042
+     - 5,077
+     - 0
+     - 2,095
+   * - acf_top, own logic with the units above as black boxes
+     - ``make synth``
+     - 1
+     - not mapped in this run
+     -
+     -
+     -
+   * - acf_top over the unit models
+     - ``make synth``
+     - 1
+     - not timed in this run
+     -
+     -
+     -
+   * - Every instance of the units above except the closing store
+     - ``make synth``
+     - 1
+     - 4,913,312
+     - 518,906
+     - 120
+     - 402, the units on their own
+
+
+The rows marked ``make synth`` are from one run of ``make synth`` before this
+release's changes, except the rows of the control unit, the line stage and the
+deframer, which were mapped and timed again by the same unit rules after their
+earlier changes (the PRE_FEC counter, the TX_SRST restart and the mode
+mismatch check). The rows of the ranking stage and the first request stage
+predate a rewrite of two index expressions that gives the same values. The main run asked ABC to buffer
+the fanout of the unit inputs and flop outputs as well (``buffer -p``), which
+gives the same netlists as the standard script (the control unit, the flip map
+and its bank are the same byte for byte), so the unit mapping is back to the
+standard script. The cells of the ranking stage, the acceptance cycle and the
+flip map include their selection modules and banks, and their own logic is
+184,740, 89,596 and 75,811 cells. The last row adds up every instance of the
+units that the top instantiates, without the closing store, whose mapping had
+not finished, and without the top's own logic. Its slack is the worst of the
+units' own timings, because that run had not reached the top.
+
+Two runs of ``make synth`` were made toward a timed top before this release,
+and neither reached it. The best figure is a hand timing over 23 unit models,
+-2,488 ps, all of it through the core flush, which then left the scheduler
+from one INVx1 driving 256 pins of the syndrome queues, 400 pins of the
+flip-map banks and about 25 further pins (about 460 fF against the cell's limit
+of 46 fF). ABC does not see a net that runs from one box to other boxes, so the
+standard script never buffered it. The last run mapped 30 of the 31 units and
+then stalled in the extracted timing models of the wide units, which take one
+timing search per input bit (37 minutes for the 1,682 inputs of
+``acf_accept_group``, and the flip map has 42,633). ``make synth`` therefore
+keeps the flip map as a logic model. An earlier flat timing gave -119,305 ps
+from the reset synchronizer to ``pready`` and about -3,150 ps into the set
+memories' ``word_nonzero_q`` flags. Both are fixed in the RTL (``pready`` leaves
+its own flop, the reset reaches each unit through a stage of its own, and the
+own write-backs are held for one cycle) but not timed at the top. The
+asynchronous reset and set pins are not timed before placement, because the
+reset nets are buffered only in layout.
+
+The units that hold black boxes (the ranking stage, the acceptance cycle, the
+flip map and the top) now also buffer every net that reaches ten or more box
+inputs (``syn/box_buffers.py``). ABC never sees a net that runs from a port or a
+box output straight to box inputs, so such a net stayed on one gate. The rows
+above for these units are from the mapping before this change. With it, the
+flip map has 933,467 cells with its banks (76,907 of its own) and 1,617 ps of
+slack, and its flush input drives one buffer instead of 400 pins of its banks.
+The acceptance cycle has 206,785 cells and 1,013 ps of slack (``make synth``'s
+rules for these two units, run on their own). The ranking stage and the top
+have not been mapped with it yet.
+
+Each unit is synthesized once with the others as black boxes and timed on
+its own with its ports at zero delay. The top is then timed with each unit
+replaced by a model of its port paths: the cells from its inputs to its first
+flops and from its last flops to its outputs, with the clock pins of those
+flops and every other load of the nets they drive. Every path of the design
+either runs between two flops of one unit, where the unit's own timing covers
+it, or passes a unit port, where the top's timing covers it, so the two
+together time every path. A unit with flops whose model would exceed 40,000
+cells (``SYN_ILM_CELLS``) is replaced by a Liberty timing model from OpenSTA's
+``write_timing_model`` instead, because in the register files and the request
+stages the logic between the ports and the flops is nearly the whole unit
+(163,933 of 164,685 cells in ``acf_set_mem``, all of ``acf_accept_group``). The
+flip map is the exception (``SYN_ILM_UNITS``), because its 42,633 input bits
+would take hours of timing searches. It keeps a logic model of 846,611 cells.
+The asynchronous reset and set pins are not timed before placement, because the
+reset nets are buffered only in layout. Every other check is timed. `make
+synth` prints the table of units and the worst endpoints of the top grouped by
+register, and fails if a timing log is missing or unparsed or a slack is
+negative.
+
+The ranking stage and the acceptance cycle route their queue ports through
+small selection modules, which ``make synth`` maps once each. The slowest unit
+is now the ranking stage, with 402 ps from the flip bits of the first request
+stage (``group_rank_flip_q1``) to the ranks of the closing store
+(``rank_accept_cs_q2``). It had 1,632 ps of slack before the closing store was
+added. The retire scan starts at a scheduler flop and at the set memories'
+nonzero flags and has 885 ps of slack. Timed with those registers in front of
+it (``make unit-synth UNIT=acf_retire_scan_unit UNIT_LIST=syn/acf_retire_scan_unit.f``,
+10,396 cells, 4,500 flops), it had 748 ps before the closing store, so its
+input is not registered again. The flip map's own logic outside its banks is
+75,811 cells, 2,652 of them flops. It takes each column of an output read from
+the banks of the row read and then rotates the five columns into segments.
+Timed flat with its 80 banks, it has 1,621 ps of slack (473 s and 4.0 GB).
+
+The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
+stages. Its slowest stage now holds the inverse table and two
+multiplications.
+
+Gate level
+==========
+
+The gate-level runs below were made on the RTL before this release's registered
+flush, closing store and enables, and have not been repeated on it.
+
+Gate-level checks (``make gls``), with every netlist rebuilt by ``make synth``'s
+unit rule from this RTL. The X check runs 8 cycles in reset and 200 after
+release with random inputs. A scratch copy of the ``acf_ctl`` netlist with every
+reset pin tied off fails the same check, with 1,109 errors. The top-level run
+builds ``tb_top`` with the netlists of the units marked below in place of their
+RTL at once (142,508 cell instances, 96,128 of them in the 128 syndrome
+queues), and ``rx_clean_w2`` compares every client word with the model, as in
+the RTL runs. With the eight netlists, ``rx_clean_w2`` (seed 21) passed, with
+240 checks passed, 0 failed and 5,268 client word cycles checked, in 78 s after
+a build of 2,744 s at a load average of about 33. The transmit framer, both
+client adapters, the deframer and the line stage were then each swapped into
+``tb_top`` alone (``GLS_STEPS=each``), and ``rx_clean_w2`` (seed 21) passed with each,
+240 checks passed, 0 failed and 5,268 client word cycles checked every time,
+after builds of 636 to 915 s. The X checks in the table ran on the netlists of
+the main run, before the latest changes to the line stage and the deframer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Outputs checked
+     - X check
+     - In ``tb_top``
+   * - acf_ctl
+     - 4,678
+     - ``pready``, ``pslverr``, ``irq``, ``prdata``, soft resets, mode, W, BDI
+     - pass, ``pready`` high from the first edge after release
+     - yes
+   * - acf_iter_sched
+     - 525
+     - every output but ``sched_upd_forming``
+     - pass
+     - yes
+   * - acf_out_seq
+     - 768
+     - ``seq_start``, ``seq_read_q``
+     - pass
+     - yes
+   * - acf_block_table
+     - 701
+     - ``table_due``, ``table_waited``
+     - pass
+     - yes
+   * - acf_retire_scan
+     - 6,031
+     - ``upd_window_scan``
+     - pass
+     - yes
+   * - acf_lane_read_mux
+     - 3,880
+     - ``lane_in_valid_q1``, ``lane_in_issue_q1``
+     - pass
+     - yes
+   * - acf_syn_queue
+     - 751
+     - ``queue_occ``
+     - pass
+     - yes, all 128
+   * - acf_gen_buffer
+     - 29,797
+     - ``gen_bank_count``
+     - pass
+     - yes
+   * - acf_tx_framer
+     - 32,344
+     - ``s_gcc_tready``
+     - pass
+     - alone, passed
+   * - acf_client_tx
+     - 91,878
+     - ``s_client_tready``, ``client_ctl_underrun``, ``client_ctl_drop_count``, ``client_ctl_frame_end``
+     - pass
+     - alone, passed
+   * - acf_line_stage
+     - 63,272
+     - ``line_ctl_prbs_err``
+     - pass
+     - alone, passed with the netlist of the present RTL (62,790 cells)
+   * - acf_rx_deframer
+     - 63,467
+     - ``m_gcc_tvalid`` and the status and event outputs to the control unit
+     - pass
+     - alone, passed with the netlist of the present RTL (63,502 cells)
+   * - acf_client_rx
+     - 80,042
+     - ``m_client_tvalid``
+     - pass
+     - alone, passed
+   * - acf_fm_bank
+     - 10,706 and one RAM macro
+     - ``bank_state``, ``bank_inflight``, ``bank_ram_en``, ``bank_ram_we``
+     - pass
+     - no
+   * - acf_delay_line
+     - 38,170 and 40 RAM macros
+     - ``delay_buffer_valid``, ``delay_buffer_load``
+     - pass
+     - no
+
+
+The RAM model replaces the word on a write and holds ``rd_out`` while ``ce_in`` is
+low. The PDK's own model ORs the write data into the old word and drives X when
+not enabled. The X check of ``acf_fm_bank`` also passes with the PDK's model
+(its timing block removed, which Icarus cannot parse), because none of the
+checked outputs depends on the read data.
+
+Layout
+======
+
+Each unit is placed and routed on its own with the stock OpenROAD flow for
+ASAP7. One flow configuration (``syn/pnr/config.mk``) and one constraint file
+(``syn/pnr/acf.sdc``) serve every unit, and the unit name and its parameters
+are passed in by ``make pnr``. The flow synthesizes the unit again from the RTL
+with slang and the RAM macro defined, so its cell counts differ from those of
+``make synth``. ``dv/scripts/pnr_report.py`` reads the flow's reports of each unit
+into the table below and fails on a missing or unparsed report.
+
+The clock is 3.0 ns. Every input has a maximum delay of 600 ps and a minimum
+of 20 ps, and every output a maximum of 600 ps and a minimum of 0 ps, which
+leaves 20% of the period to the neighbouring unit on each side. ``rst_n`` is
+timed like the other inputs, because it leaves a reset stage on ``clk``. The port
+delays are counted from the clock at one flop of the unit (``-reference_pin``),
+not from the clock port, because every input leaves a flop of a neighbouring
+unit and every output enters one, and those flops hang on the same balanced
+clock tree. Counted from the port, the unit's own clock insertion delay appears
+as a hold violation at every input register and reset pin. After clock tree
+synthesis that gave -320 ps of hold slack at the input registers of
+acf_lane_read_mux and -269 ps at those of acf_fm_bank, and the resizer
+stopped at its buffer limit (RSZ-0060) in both. Before clock tree synthesis
+both references give the same timing. The units of the table down to
+acf_align_fsm were routed with the delays counted from the clock port and
+have not been run again. Slack is taken after detailed routing with extracted parasitics, at the
+slow corner (WC: SS, 0.63 V, 100 C) and at the fast corner (BC: FF, 0.77 V,
+25 C). A unit is done when every net is routed, the router reports no DRC
+violation, and setup and hold slack are not negative at both corners. Cells
+include the tap, tie and buffer cells that the flow adds, but not the fill
+cells. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size run
+     - Cells
+     - Area (um^2)
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Nets routed / unrouted
+     - DRC
+   * - acf_iter_sched
+     - full
+     - 971
+     - 102
+     - 0
+     - 1,238
+     - 6
+     - 1,553
+     - 10
+     - 869 / 0
+     - 0
+   * - acf_syn_queue
+     - full
+     - 1,249
+     - 156
+     - 0
+     - 1,533
+     - 3
+     - 1,677
+     - 10
+     - 1,178 / 0
+     - 0
+   * - acf_out_seq
+     - full
+     - 1,194
+     - 127
+     - 0
+     - 1,202
+     - 11
+     - 1,538
+     - 13
+     - 1,115 / 0
+     - 0
+   * - acf_block_table
+     - full
+     - 1,213
+     - 134
+     - 0
+     - 1,294
+     - 8
+     - 1,571
+     - 11
+     - 1,103 / 0
+     - 0
+   * - acf_ctl
+     - full
+     - 7,894
+     - 917
+     - 0
+     - 898
+     - 15
+     - 1,379
+     - 9
+     - 7,583 / 0
+     - 0
+   * - acf_accept_fm_port
+     - full
+     - 969
+     - 77
+     - 0
+     - 1,346
+     - 20
+     - 1,575
+     - 20
+     - 1,136 / 0
+     - 0
+   * - acf_accept_fm_mux
+     - full
+     - 1,069
+     - 92
+     - 0
+     - 1,424
+     - 84
+     - 1,630
+     - 52
+     - 1,490 / 0
+     - 0
+   * - acf_accept_syn_mux
+     - full
+     - 3,786
+     - 315
+     - 0
+     - 1,217
+     - 132
+     - 1,515
+     - 75
+     - 5,074 / 0
+     - 0
+   * - acf_accept_word_mask
+     - full
+     - 1,763
+     - 187
+     - 0
+     - 1,428
+     - 129
+     - 1,627
+     - 68
+     - 1,659 / 0
+     - 0
+   * - acf_chan_track
+     - full
+     - 292
+     - 31
+     - 0
+     - 2,092
+     - 4
+     - 2,258
+     - 12
+     - 257 / 0
+     - 0
+   * - acf_align_fsm
+     - full
+     - 1,219
+     - 130
+     - 0
+     - 1,612
+     - 13
+     - 2,037
+     - 15
+     - 1,249 / 0
+     - 0
+
+
+Units whose pins need more die edge than their cells give are placed at a
+lower core utilization, which the Makefile sets per unit (6% to 20% against
+40% for the others). Every unit in the table is run whole, with the parameters
+of its instances in the design. acf_chan_track and acf_align_fsm are
+submodules of the receive deframer and the frame aligner.
+
+The units that are in the list but not in the table did not get through
+``make pnr UNIT=<unit>``. The runs shared the 8 cores with other jobs at a load
+of 15 to 60, so each stage took several times its usual time, and at most two
+layouts ran at once within 8 GB. Slack after global routing is the worst of
+both corners with parasitics estimated from the global routes. Memory is the
+peak of the detailed router's process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Furthest stage
+     - Reason
+   * - acf_lane_read_mux
+     - detailed routing
+     - stopped twice in the first iteration of the detailed router, at 10% with no violation when the time ran out, and after a restart from global routing at 30% with 560 violations (6 GB) after about 40 minutes, to leave memory to a run of ``.ci/run``. With the port delays counted from a flop of the unit, clock tree synthesis repairs hold with 1,025 buffers, and after global routing the unit has 13,372 cells, 1,354 ps of setup slack and 18 ps of hold slack
+   * - acf_fm_bank
+     - detailed routing
+     - stopped twice in the first iteration of the detailed router, at 10% when the time ran out, and after a restart from global routing at 20% after about 40 minutes, both times with no violation. Its macro is placed at the lower left corner of the core by ``syn/pnr/macro_edge.tcl``, mirrored so that its pins face the cells. After global routing the unit has 16,647 cells and one macro, 871 ps of setup slack and 22 ps of hold slack
+   * - acf_dec_lane, TAG_W 6
+     - detailed routing
+     - run twice at 40% utilization. In the second run the unit had 25,092 cells, 355 ps of setup slack and 27 ps of hold slack after global routing, which used 28% of the routing resources with no overflow. The detailed router then had 3,812 violations at 30% of its first iteration and 11,331 at 80% and 90%, and it was stopped there after 53 minutes at 7.3 GB to keep both layouts within 8 GB. The unit is dense at detailed routing, so the Makefile now places it at 25%, which has not been run yet
+   * - acf_retire_scan
+     - detailed routing
+     - second run. The closing store gave the unit 640 more inputs, 5,154 pins in all, and at 9% the pin placer found only 4,836 positions for them (PPL-0024). The Makefile now places it at 6%. There the flow maps it to 10,804 cells, and after global routing it has 18,276 cells, 2 ps of setup slack and 9 ps of hold slack, with no overflow. The detailed router reached 30% of its first iteration with 1,049 violations after 4 minutes, but at 10.0 GB, so it was stopped to get back within 8 GB
+   * - acf_gen_buffer
+     - detailed routing
+     - first run, at 40%. Global routing took 42 minutes, most of it in pin access, and after it the unit had 33,829 cells, 780 ps of setup slack and 12 ps of hold slack, with no overflow. The detailed router spent 26 minutes in its own pin access and was stopped at the start of its first iteration (3.3 GB), because the lane's router beside it had grown to 5.1 GB
+   * - acf_tx_framer
+     - global routing
+     - first run, at 40%. The flow maps it to 33,010 cells, and after clock tree synthesis it has 36,294 cells, 1,357 ps of setup slack and 19 ps of hold slack. It was stopped in the pin access of global routing after 10 minutes, when the time ran out
+   * - acf_delay_line
+     - global placement
+     - first run, at 40%, with its 40 RAM macros placed by the flow's macro placer in 3 minutes (40,630 cells, core of 292,300 um^2). It was stopped in the second timing-driven pass of global placement after 7 minutes, when the time ran out. The placer's routing estimate then had 13% of its tiles overflowed
+
+
+The units above 40,000 cells in ``make synth`` have not been taken through the
+flow. They have to be split into their submodules or reduced through a size
+parameter. Of the submodules, acf_chan_track and acf_align_fsm are routed and
+acf_gcc_rx_fifo did not finish in the time available. The encoder's parity
+column bank (``acf_stc_col_bank`` with COLUMNS 34, 2,381 flops by its RTL) is
+the smallest of the submodules that have not been run, so it can go next with
+``PNR_PARAMS_acf_stc_col_bank := COLUMNS 34``. Its information bank (COLUMNS
+606) holds about 41,000 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells in ``make synth``
+     - Way to a layout
+   * - acf_client_tx
+     - 91,878
+     - ``acf_chan_fifo`` and ``acf_tx_gearbox``, then the slot selection on its own
+   * - acf_line_stage
+     - 63,272
+     - no submodule, needs a width parameter
+   * - acf_out_merge
+     - 71,792
+     - no submodule, needs a width parameter
+   * - acf_rx_deframer
+     - 63,467
+     - ``acf_chan_track``, ``acf_gcc_rx_fifo``, ``acf_scrambler`` (WORDS 2)
+   * - acf_client_rx
+     - 80,042
+     - ``acf_rx_gearbox``
+   * - acf_set_mem
+     - 164,685
+     - no submodule, needs a bank-count parameter
+   * - acf_frame_aligner
+     - 196,583
+     - ``acf_marker_search`` and ``acf_align_fsm``
+   * - acf_syn_gen
+     - 317,524
+     - ``acf_syn_row`` and ``acf_syn_col_bank``
+   * - acf_stc_encoder
+     - 314,998
+     - ``acf_stc_col_bank`` (COLUMNS 606 and 34) and ``acf_stc_row_rem``
+   * - acf_accept_group
+     - 229,494
+     - no submodule, needs a lane-count parameter
+   * - acf_accept_rank, acf_accept
+     - about 161,000 and 87,000 without their selection modules
+     - the selection modules are in the list, the rest needs a parameter
+   * - acf_flip_map
+     - 1,653,336
+     - ``acf_fm_bank`` is in the list, the read-side selection needs a parameter
+
+Proofs and mutants
+==================
+
+``make formal`` proves the two request stages and the syndrome side of the
+acceptance at 2 lanes, k-induction of depth 1 with Bitwuzla in 30 to 90 s each.
+The mask job ``acf_accept_masks`` had not closed after 1,350 s on the shared
+machine (955 s of process time) in its second attempt, and is kept in
+``dv/formal/open_jobs.txt`` for ``make formal-open``. Its planted fault F7 is
+caught by a bounded run of depth 5, and the checker ``acf_accept_chk`` holds the
+same properties as assertions in every ``dec_core_*`` test. ``make
+formal-faults`` was last run on the four acceptance faults (F7 to F10, each
+caught), not over the whole table.
+
+M26 is waived as equivalent in ``dv/mutants/waived.tsv``. Its miter (``make
+mutant-equiv``) asserts in every cycle that both copies hold the same error
+offset and positions and that the offset is at most 65,535, which by hand makes
+the step inductive at depth 1. It assumes that a transmit stream starts at word
+0 or in TX_SRST after a reset, and it now pairs the line register's new load
+flag of the two copies. The base case passes. The induction step had not
+finished after 30 minutes of Yices.
+
