@@ -46,21 +46,27 @@ RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 VERIBLE_FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4 \
   --port_declarations_alignment=align
 
-# Units that make pnr takes through the OpenROAD flow, smallest first, then
-# submodules of the units over 40,000 cells
+# Units that make pnr takes through the OpenROAD flow, smallest first, with
+# the submodules of the units over 40,000 cells in their place
 PNR_DIR := $(BUILD_DIR)/pnr
-PNR_UNITS := acf_iter_sched acf_syn_queue acf_out_seq acf_block_table acf_ctl \
-  acf_accept_fm_port acf_accept_fm_mux acf_accept_syn_mux acf_accept_word_mask \
-  acf_lane_read_mux acf_retire_scan acf_fm_bank acf_dec_lane \
-  acf_gen_buffer acf_tx_framer acf_delay_line \
-  acf_chan_track acf_align_fsm acf_gcc_rx_fifo
+PNR_UNITS := acf_chan_track acf_accept_fm_port acf_iter_sched acf_accept_fm_mux \
+  acf_out_seq acf_block_table acf_align_fsm acf_syn_queue acf_accept_word_mask \
+  acf_accept_syn_mux acf_chan_fifo acf_stc_row_rem acf_syn_row acf_ctl acf_scrambler \
+  acf_stc_col_bank acf_gcc_rx_fifo acf_lane_read_mux acf_retire_scan acf_fm_bank \
+  acf_dec_lane acf_tx_gearbox acf_gen_buffer acf_tx_framer acf_delay_line
+
+# Give each submodule the parameters of its instance
 PNR_PARAMS_acf_dec_lane := TAG_W 6
+PNR_PARAMS_acf_scrambler := WORDS 2
+PNR_PARAMS_acf_stc_col_bank := COLUMNS 34
 
 # Spread the units whose pins need more die edge than their cells give
 PNR_UTIL_acf_accept_syn_mux := 6
 PNR_UTIL_acf_accept_fm_mux := 20
 PNR_UTIL_acf_accept_fm_port := 20
 PNR_UTIL_acf_lane_read_mux := 7
+PNR_UTIL_acf_chan_fifo := 10
+PNR_UTIL_acf_scrambler := 15
 # The retire scan has 5,154 pins since the closing store, too many for the
 # die edge at 9%
 PNR_UTIL_acf_retire_scan := 6
@@ -239,11 +245,15 @@ pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr: $* in $(PNR_DIR)/$*"
 	@echo "$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
+	@rm -f $(PNR_DIR)/$*/rtl_commit.txt
+	@{ git log -1 --format=%h -- rtl; git diff --quiet HEAD -- rtl || echo modified; } \
+	  > $(PNR_DIR)/$*/rtl_commit.run
 	TMPDIR=/tmp $(PNR_FLOW) UNIT=$* UNIT_PARAMS="$(PNR_PARAMS_$*)" \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  $(if $(PNR_MACROS_$*),MACRO_PLACEMENT_TCL=$(CURDIR)/$(PNR_MACROS_$*)) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* finish > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@mv $(PNR_DIR)/$*/rtl_commit.run $(PNR_DIR)/$*/rtl_commit.txt
 	@echo "pnr: $* done"
 
 # Read the layout reports of every unit that make pnr ran

@@ -49,9 +49,16 @@ def read_unit(folder):
     if not params_path.is_file():
         raise ReportError(f"{params_path} is missing")
     params = params_path.read_text().split()
+    commit_path = folder / "rtl_commit.txt"
+    if not commit_path.is_file():
+        raise ReportError(f"{commit_path} is missing")
+    commit = commit_path.read_text().split()
+    if not commit or not re.fullmatch(r"[0-9a-f]{7,40}", commit[0]) or commit[1:] not in ([], ["modified"]):
+        raise ReportError(f"{commit_path}: cannot parse '{' '.join(commit)}'")
     final = logs / "6_report.json"
     row = {
         "unit": unit,
+        "commit": " ".join(commit),
         "size": ", ".join(f"{k}={v}" for k, v in zip(params[::2], params[1::2])) or "full",
         "cells": read_metric(final, "finish__design__instance__count__stdcell"),
         "area": read_metric(final, "finish__design__instance__area__stdcell"),
@@ -64,6 +71,8 @@ def read_unit(folder):
 
 def misses(row):
     found = []
+    if row["commit"].endswith("modified"):
+        found.append("run on RTL with uncommitted changes")
     if row["unrouted"]:
         found.append(f"{row['unrouted']} unrouted nets")
     if row["drc"]:
@@ -89,12 +98,13 @@ def main():
             print(f"pnr_report: FAIL {folder.name}: {error}", file=sys.stderr)
             failed = True
 
-    print("| Unit | Size run | Cells | Area (um^2) | Macros | WC setup | WC hold | BC setup | BC hold | Nets routed / unrouted | DRC |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|")
+    print("| Unit | Size run | RTL commit | Cells | Area (um^2) | Macros | WC setup | WC hold | BC setup | BC hold "
+          "| Nets routed / unrouted | DRC |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|")
     missed = []
     for row in rows:
         slack = " | ".join(f"{row[(c, k)]:,.0f}" for c in ("WC", "BC") for k in ("setup", "hold"))
-        print(f"| {row['unit']} | {row['size']} | {row['cells']:,} | {row['area']:,.0f} | {row['macros']} "
+        print(f"| {row['unit']} | {row['size']} | {row['commit']} | {row['cells']:,} | {row['area']:,.0f} | {row['macros']} "
               f"| {slack} | {row['routed']:,} / {row['unrouted']} | {row['drc']} |")
         for miss in misses(row):
             missed.append(f"{row['unit']}: {miss}")
