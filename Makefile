@@ -65,8 +65,9 @@ PNR_UTIL_acf_accept_syn_mux := 6
 PNR_UTIL_acf_accept_fm_mux := 20
 PNR_UTIL_acf_accept_fm_port := 20
 PNR_UTIL_acf_lane_read_mux := 7
-PNR_UTIL_acf_chan_fifo := 10
 PNR_UTIL_acf_scrambler := 15
+# At 10% the channel FIFO's detailed router needed 6.7 GB
+PNR_UTIL_acf_chan_fifo := 20
 # The retire scan has 5,154 pins since the closing store, too many for the
 # die edge at 9%
 PNR_UTIL_acf_retire_scan := 6
