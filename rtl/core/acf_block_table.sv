@@ -7,7 +7,7 @@ module acf_block_table
 (
     input  logic                                       clk,
     input  logic                                       rst_n,
-    input  logic                                       table_flush,
+    input  logic                                       table_flush_early,
     input  close_event_t                               sched_window_close,
     input  scan_result_t                               upd_window_scan,
     input  logic                                       table_start,
@@ -22,6 +22,16 @@ module acf_block_table
 
   block_info_t [BLOCK_SLOTS-1:0] info_q;
   logic [BLOCK_SLOTS-1:0] closing;
+  logic flush_q;
+
+  // Register the core flush next to its loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= table_flush_early;
+    end
+  end
 
   // Mark the blocks that close in this cycle
   always_comb begin
@@ -38,7 +48,7 @@ module acf_block_table
     if (!rst_n) begin
       table_due    <= '0;
       table_waited <= '0;
-    end else if (table_flush) begin
+    end else if (flush_q) begin
       table_due    <= '0;
       table_waited <= '0;
     end else begin
@@ -59,7 +69,7 @@ module acf_block_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       info_q <= '0;
-    end else if (table_flush) begin
+    end else if (flush_q) begin
       info_q <= '0;
     end else if (upd_window_scan.valid) begin
       info_q[upd_window_scan.entry].flag  <= upd_window_scan.flag;

@@ -115,20 +115,28 @@ module acf_stc_encoder
   end
 
   // Compute the row parts of both codewords
-  acf_stc_row_rem u_row_rem_even (
+  acf_row_xor_tree #(
+      .ROW_BITS(ROW_INFO_W),
+      .TERM_W  (ROW_PAR_W),
+      .MASKS   (row_masks())
+  ) u_row_rem_even (
       .clk       (clk),
       .row_en    (ctl_in.valid),
       .sum_en_q1 (ctl_q1.valid),
-      .row_info  (framer_encoder_info.info[0+:ROW_INFO_W]),
-      .row_rem_q2(row_rem_even_q2)
+      .row_bits  (framer_encoder_info.info[0+:ROW_INFO_W]),
+      .row_sum_q2(row_rem_even_q2)
   );
 
-  acf_stc_row_rem u_row_rem_odd (
+  acf_row_xor_tree #(
+      .ROW_BITS(ROW_INFO_W),
+      .TERM_W  (ROW_PAR_W),
+      .MASKS   (row_masks())
+  ) u_row_rem_odd (
       .clk       (clk),
       .row_en    (ctl_in.valid),
       .sum_en_q1 (ctl_q1.valid),
-      .row_info  (framer_encoder_info.info[ROW_INFO_W+:ROW_INFO_W]),
-      .row_rem_q2(row_rem_odd_q2)
+      .row_bits  (framer_encoder_info.info[ROW_INFO_W+:ROW_INFO_W]),
+      .row_sum_q2(row_rem_odd_q2)
   );
 
   // Pick the bank that holds columns 2k and 2k+1
@@ -142,8 +150,9 @@ module acf_stc_encoder
   end
 
   // Add information columns as the row pair enters
-  acf_stc_col_bank #(
-      .COLUMNS(ROW_INFO_W)
+  acf_col_acc_bank #(
+      .COLUMNS          (ROW_INFO_W),
+      .ZERO_UNTIL_LOADED(1'b1)
   ) u_info_bank (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -162,8 +171,9 @@ module acf_stc_encoder
   );
 
   // Add parity columns once the parity has been sent, so bypass frames add zeros
-  acf_stc_col_bank #(
-      .COLUMNS(ROW_PAR_W)
+  acf_col_acc_bank #(
+      .COLUMNS          (ROW_PAR_W),
+      .ZERO_UNTIL_LOADED(1'b1)
   ) u_parity_bank (
       .clk          (clk),
       .rst_n        (rst_n),
