@@ -50,15 +50,13 @@ VERIBLE_FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=
 # the submodules of the units over 40,000 cells in their place
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UNITS := acf_chan_track acf_accept_fm_port acf_iter_sched acf_accept_fm_mux \
-  acf_out_seq acf_block_table acf_align_fsm acf_syn_queue acf_accept_word_mask \
-  acf_accept_syn_mux acf_chan_fifo acf_stc_row_rem acf_syn_row acf_ctl acf_scrambler \
-  acf_stc_col_bank acf_gcc_rx_fifo acf_lane_read_mux acf_retire_scan acf_fm_bank \
-  acf_dec_lane acf_tx_gearbox acf_gen_buffer acf_tx_framer acf_delay_line
+  acf_align_fsm acf_out_seq acf_block_table acf_syn_queue acf_accept_word_mask \
+  acf_accept_syn_mux acf_ctl acf_lane_read_mux acf_chan_fifo acf_fm_bank acf_retire_scan \
+  acf_scrambler acf_gcc_rx_fifo acf_dec_lane acf_gen_buffer acf_tx_framer acf_delay_line
 
 # Give each submodule the parameters of its instance
 PNR_PARAMS_acf_dec_lane := TAG_W 6
 PNR_PARAMS_acf_scrambler := WORDS 2
-PNR_PARAMS_acf_stc_col_bank := COLUMNS 34
 
 # Spread the units whose pins need more die edge than their cells give
 PNR_UTIL_acf_accept_syn_mux := 6
