@@ -49,8 +49,8 @@ VERIBLE_FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=
 # Units that make pnr takes through the OpenROAD flow, smallest first, with
 # the submodules of the units over 40,000 cells in their place
 PNR_DIR := $(BUILD_DIR)/pnr
-PNR_UNITS := acf_chan_track acf_accept_fm_port acf_iter_sched acf_accept_fm_mux \
-  acf_align_fsm acf_out_seq acf_block_table acf_syn_queue acf_accept_word_mask \
+PNR_UNITS := acf_chan_track acf_iter_sched acf_accept_fm_port acf_out_seq \
+  acf_accept_fm_mux acf_syn_queue acf_block_table acf_align_fsm acf_accept_word_mask \
   acf_accept_syn_mux acf_ctl acf_lane_read_mux acf_chan_fifo acf_fm_bank acf_retire_scan \
   acf_scrambler acf_gcc_rx_fifo acf_dec_lane acf_gen_buffer acf_tx_framer acf_delay_line
 
