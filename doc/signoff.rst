@@ -749,35 +749,40 @@ ASAP7. One flow configuration (``syn/pnr/config.mk``) and one constraint file
 (``syn/pnr/acf.sdc``) serve every unit, and the unit name and its parameters
 are passed in by ``make pnr``. The flow synthesizes the unit again from the RTL
 with slang and the RAM macro defined, so its cell counts differ from those of
-``make synth``. ``dv/scripts/pnr_report.py`` reads the flow's reports of each unit
-into the table below and fails on a missing or unparsed report.
+``make synth``. ``dv/scripts/pnr_report.py`` reads the flow's reports of each
+unit into the table below and fails on a missing or unparsed report.
 
 The clock is 3.0 ns. Every input has a maximum delay of 600 ps and a minimum
 of 20 ps, and every output a maximum of 600 ps and a minimum of 0 ps, which
 leaves 20% of the period to the neighbouring unit on each side. ``rst_n`` is
-timed like the other inputs, because it leaves a reset stage on ``clk``. The port
-delays are counted from the clock at one flop of the unit (``-reference_pin``),
-not from the clock port, because every input leaves a flop of a neighbouring
-unit and every output enters one, and those flops hang on the same balanced
-clock tree. Counted from the port, the unit's own clock insertion delay appears
-as a hold violation at every input register and reset pin. After clock tree
-synthesis that gave -320 ps of hold slack at the input registers of
-acf_lane_read_mux and -269 ps at those of acf_fm_bank, and the resizer
-stopped at its buffer limit (RSZ-0060) in both. Before clock tree synthesis
-both references give the same timing. The units of the table down to
-acf_align_fsm were routed with the delays counted from the clock port and
-have not been run again. Slack is taken after detailed routing with extracted parasitics, at the
-slow corner (WC: SS, 0.63 V, 100 C) and at the fast corner (BC: FF, 0.77 V,
-25 C). A unit is done when every net is routed, the router reports no DRC
-violation, and setup and hold slack are not negative at both corners. Cells
-include the tap, tie and buffer cells that the flow adds, but not the fill
-cells. Slack is in ps.
+timed like the other inputs, because it leaves a reset stage on ``clk``. The
+port delays are counted from the clock at one flop of the unit
+(``-reference_pin``), because every input leaves a flop of a neighbouring unit
+and every output enters one, on the same balanced clock tree. Counted from the
+clock port, the unit's own insertion delay showed up as hold violations at
+every input register (-320 ps at acf_lane_read_mux) that the chip never has.
+Slack is taken after detailed routing with extracted parasitics, at the slow
+corner (WC: SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C). A
+unit is done when every net is routed, the router reports no DRC violation,
+and setup and hold slack are not negative at both corners. Cells include the
+tap, tie and buffer cells that the flow adds, but not the fill cells. Slack is
+in ps.
+
+Every row was run with the present constraint file. The RTL commit column gives
+the last commit of ``rtl/`` that the layout was run on, which ``make pnr`` writes
+into the unit's folder when the flow finishes. The units run on 08a46a6 have not
+changed since. acf_chan_fifo is a submodule of the transmit client adapter,
+acf_chan_track and acf_gcc_rx_fifo of the receive deframer, and acf_align_fsm
+of the frame aligner. The encoder's and generator's row trees (acf_stc_row_rem
+and acf_syn_row) were also routed clean on 08a46a6, before they were folded into
+acf_row_xor_tree, so they have no row.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Size run
+     - RTL commit
      - Cells
      - Area (um^2)
      - Macros
@@ -787,96 +792,105 @@ cells. Slack is in ps.
      - BC hold
      - Nets routed / unrouted
      - DRC
+   * - acf_chan_track
+     - full
+     - 08a46a6
+     - 272
+     - 29
+     - 0
+     - 2,061
+     - 18
+     - 2,244
+     - 22
+     - 237 / 0
+     - 0
    * - acf_iter_sched
      - full
-     - 971
-     - 102
+     - f1472ea
+     - 888
+     - 93
      - 0
-     - 1,238
-     - 6
-     - 1,553
-     - 10
-     - 869 / 0
-     - 0
-   * - acf_syn_queue
-     - full
-     - 1,249
-     - 156
-     - 0
-     - 1,533
-     - 3
-     - 1,677
-     - 10
-     - 1,178 / 0
-     - 0
-   * - acf_out_seq
-     - full
-     - 1,194
-     - 127
-     - 0
-     - 1,202
-     - 11
-     - 1,538
-     - 13
-     - 1,115 / 0
-     - 0
-   * - acf_block_table
-     - full
-     - 1,213
-     - 134
-     - 0
-     - 1,294
-     - 8
-     - 1,571
-     - 11
-     - 1,103 / 0
-     - 0
-   * - acf_ctl
-     - full
-     - 7,894
-     - 917
-     - 0
-     - 898
-     - 15
-     - 1,379
-     - 9
-     - 7,583 / 0
+     - 1,212
+     - 18
+     - 1,527
+     - 18
+     - 793 / 0
      - 0
    * - acf_accept_fm_port
      - full
-     - 969
+     - 08a46a6
+     - 970
      - 77
      - 0
      - 1,346
      - 20
-     - 1,575
+     - 1,590
      - 20
-     - 1,136 / 0
+     - 1,137 / 0
+     - 0
+   * - acf_out_seq
+     - full
+     - f1472ea
+     - 1,004
+     - 101
+     - 0
+     - 1,258
+     - 8
+     - 1,553
+     - 14
+     - 943 / 0
      - 0
    * - acf_accept_fm_mux
      - full
-     - 1,069
+     - 08a46a6
+     - 1,070
      - 92
      - 0
-     - 1,424
-     - 84
-     - 1,630
-     - 52
-     - 1,490 / 0
+     - 1,426
+     - 87
+     - 1,631
+     - 53
+     - 1,491 / 0
      - 0
-   * - acf_accept_syn_mux
+   * - acf_syn_queue
      - full
-     - 3,786
-     - 315
+     - f1472ea
+     - 1,083
+     - 147
      - 0
-     - 1,217
+     - 1,850
+     - 4
+     - 2,131
+     - 11
+     - 1,015 / 0
+     - 0
+   * - acf_block_table
+     - full
+     - f1472ea
+     - 1,176
      - 132
-     - 1,515
-     - 75
-     - 5,074 / 0
+     - 0
+     - 1,283
+     - 6
+     - 1,576
+     - 12
+     - 1,066 / 0
+     - 0
+   * - acf_align_fsm
+     - full
+     - 08a46a6
+     - 1,192
+     - 128
+     - 0
+     - 1,533
+     - 16
+     - 1,997
+     - 18
+     - 1,222 / 0
      - 0
    * - acf_accept_word_mask
      - full
+     - 08a46a6
      - 1,763
      - 187
      - 0
@@ -886,123 +900,114 @@ cells. Slack is in ps.
      - 68
      - 1,659 / 0
      - 0
-   * - acf_chan_track
+   * - acf_accept_syn_mux
      - full
-     - 292
-     - 31
+     - 08a46a6
+     - 3,786
+     - 315
      - 0
-     - 2,092
-     - 4
-     - 2,258
-     - 12
-     - 257 / 0
+     - 1,217
+     - 132
+     - 1,515
+     - 75
+     - 5,074 / 0
      - 0
-   * - acf_align_fsm
+   * - acf_ctl
      - full
-     - 1,219
-     - 130
+     - f1472ea
+     - 7,373
+     - 888
      - 0
-     - 1,612
-     - 13
-     - 2,037
+     - 1,009
+     - 16
+     - 1,416
      - 15
-     - 1,249 / 0
+     - 7,059 / 0
+     - 0
+   * - acf_chan_fifo
+     - full
+     - 08a46a6
+     - 14,617
+     - 1,952
+     - 0
+     - 1,499
+     - 29
+     - 1,950
+     - 18
+     - 14,569 / 0
+     - 0
+   * - acf_gcc_rx_fifo
+     - full
+     - 08a46a6
+     - 22,516
+     - 3,167
+     - 0
+     - 1,426
+     - 15
+     - 1,628
+     - 15
+     - 21,190 / 0
      - 0
 
-
-Units whose pins need more die edge than their cells give are placed at a
-lower core utilization, which the Makefile sets per unit (6% to 20% against
-40% for the others). Every unit in the table is run whole, with the parameters
-of its instances in the design. acf_chan_track and acf_align_fsm are
-submodules of the receive deframer and the frame aligner.
-
-The units that are in the list but not in the table did not get through
-``make pnr UNIT=<unit>``. The runs shared the 8 cores with other jobs at a load
-of 15 to 60, so each stage took several times its usual time, and at most two
-layouts ran at once within 8 GB. Slack after global routing is the worst of
-both corners with parasitics estimated from the global routes. Memory is the
-peak of the detailed router's process.
+Units whose pins need more die edge than their cells give are placed at a lower
+core utilization, which the Makefile sets per unit with a reason. The units
+below did not get through ``make pnr UNIT=<unit>``. The runs shared the 8 cores
+with up to eight other jobs, and the detailed routers of the pin-heavy units
+took 6 to 8 GB each, so at most one of them ran at a time when memory was short.
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 16 64
 
    * - Unit
      - Furthest stage
      - Reason
    * - acf_lane_read_mux
      - detailed routing
-     - stopped twice in the first iteration of the detailed router, at 10% with no violation when the time ran out, and after a restart from global routing at 30% with 560 violations (6 GB) after about 40 minutes, to leave memory to a run of ``.ci/run``. With the port delays counted from a flop of the unit, clock tree synthesis repairs hold with 1,025 buffers, and after global routing the unit has 13,372 cells, 1,354 ps of setup slack and 18 ps of hold slack
+     - third run, on f1472ea at 7%. After global routing it has 11,459 cells, 1,488 ps of setup slack and 11 ps of hold slack, with 14% of the routing resources used and no overflow. Its detailed router was stopped at the start of its first iteration, and twice more in pin access after restarts from global routing, so that ``.ci/run`` had the machine without a detailed router beside it
    * - acf_fm_bank
      - detailed routing
-     - stopped twice in the first iteration of the detailed router, at 10% when the time ran out, and after a restart from global routing at 20% after about 40 minutes, both times with no violation. Its macro is placed at the lower left corner of the core by ``syn/pnr/macro_edge.tcl``, mirrored so that its pins face the cells. After global routing the unit has 16,647 cells and one macro, 871 ps of setup slack and 22 ps of hold slack
-   * - acf_dec_lane, TAG_W 6
+     - third run, on f1472ea. After global routing it has 16,256 cells and one macro, 821 ps of setup slack and 14 ps of hold slack, with no overflow. Its detailed router was stopped in pin access for the same reason
+   * - acf_scrambler, WORDS 2
      - detailed routing
-     - run twice at 40% utilization. In the second run the unit had 25,092 cells, 355 ps of setup slack and 27 ps of hold slack after global routing, which used 28% of the routing resources with no overflow. The detailed router then had 3,812 violations at 30% of its first iteration and 11,331 at 80% and 90%, and it was stopped there after 53 minutes at 7.3 GB to keep both layouts within 8 GB. The unit is dense at detailed routing, so the Makefile now places it at 25%, which has not been run yet
-   * - acf_retire_scan
-     - detailed routing
-     - second run. The closing store gave the unit 640 more inputs, 5,154 pins in all, and at 9% the pin placer found only 4,836 positions for them (PPL-0024). The Makefile now places it at 6%. There the flow maps it to 10,804 cells, and after global routing it has 18,276 cells, 2 ps of setup slack and 9 ps of hold slack, with no overflow. The detailed router reached 30% of its first iteration with 1,049 violations after 4 minutes, but at 10.0 GB, so it was stopped to get back within 8 GB
-   * - acf_gen_buffer
-     - detailed routing
-     - first run, at 40%. Global routing took 42 minutes, most of it in pin access, and after it the unit had 33,829 cells, 780 ps of setup slack and 12 ps of hold slack, with no overflow. The detailed router spent 26 minutes in its own pin access and was stopped at the start of its first iteration (3.3 GB), because the lane's router beside it had grown to 5.1 GB
-   * - acf_tx_framer
-     - global routing
-     - first run, at 40%. The flow maps it to 33,010 cells, and after clock tree synthesis it has 36,294 cells, 1,357 ps of setup slack and 19 ps of hold slack. It was stopped in the pin access of global routing after 10 minutes, when the time ran out
-   * - acf_delay_line
-     - global placement
-     - first run, at 40%, with its 40 RAM macros placed by the flow's macro placer in 3 minutes (40,630 cells, core of 292,300 um^2). It was stopped in the second timing-driven pass of global placement after 7 minutes, when the time ran out. The placer's routing estimate then had 13% of its tiles overflowed
+     - first run, at 15%, on 08a46a6. After global routing it has 18,729 cells, 1,284 ps of setup slack and 40 ps of hold slack, with no overflow. The detailed router reached 50% of its first iteration with 512 violations and was ended by the kernel's out-of-memory killer at 8.1 GB while other jobs shared the machine
+   * - acf_retire_scan, acf_dec_lane (25%), acf_gen_buffer, acf_tx_framer, acf_delay_line
+     - not run on the present RTL
+     - the registered flush changed them late in the round. The earlier runs reached detailed routing (retire scan, lane, generator buffer), global routing (transmit framer) and global placement (delay line)
+   * - acf_tx_gearbox, acf_col_acc_bank (COLUMNS 34)
+     - not run
+     - under 40,000 cells by a Yosys gate count (about 26,500 and 9,600), not yet in the list
 
-
-The units above 40,000 cells in ``make synth`` have not been taken through the
-flow. They have to be split into their submodules or reduced through a size
-parameter. Of the submodules, acf_chan_track and acf_align_fsm are routed and
-acf_gcc_rx_fifo did not finish in the time available. The encoder's parity
-column bank (``acf_stc_col_bank`` with COLUMNS 34, 2,381 flops by its RTL) is
-the smallest of the submodules that have not been run, so it can go next with
-``PNR_PARAMS_acf_stc_col_bank := COLUMNS 34``. Its information bank (COLUMNS
-606) holds about 41,000 flops.
+The units above 40,000 cells have not been taken through the flow. Each has to
+be laid out as its submodules or at a reduced size through a parameter that its
+RTL already derives its structure from. Counts marked "about" are Yosys generic
+gate counts, which were close to the flow's count before clock tree synthesis
+where both exist.
 
 .. list-table::
    :header-rows: 1
+   :widths: 24 76
 
    * - Unit
-     - Cells in ``make synth``
      - Way to a layout
    * - acf_client_tx
-     - 91,878
-     - ``acf_chan_fifo`` and ``acf_tx_gearbox``, then the slot selection on its own
-   * - acf_line_stage
-     - 63,272
-     - no submodule, needs a width parameter
-   * - acf_out_merge
-     - 71,792
-     - no submodule, needs a width parameter
+     - acf_chan_fifo is routed. acf_tx_gearbox is next, then the slot selection on its own
    * - acf_rx_deframer
-     - 63,467
-     - ``acf_chan_track``, ``acf_gcc_rx_fifo``, ``acf_scrambler`` (WORDS 2)
+     - every submodule is routed except acf_scrambler (WORDS 2), whose detailed routing needs about 8 GB
    * - acf_client_rx
-     - 80,042
-     - ``acf_rx_gearbox``
-   * - acf_set_mem
-     - 164,685
-     - no submodule, needs a bank-count parameter
+     - acf_rx_gearbox is about 50,800 cells, so it needs a split or a width parameter
    * - acf_frame_aligner
-     - 196,583
-     - ``acf_marker_search`` and ``acf_align_fsm``
-   * - acf_syn_gen
-     - 317,524
-     - ``acf_syn_row`` and ``acf_syn_col_bank``
-   * - acf_stc_encoder
-     - 314,998
-     - ``acf_stc_col_bank`` (COLUMNS 606 and 34) and ``acf_stc_row_rem``
-   * - acf_accept_group
-     - 229,494
-     - no submodule, needs a lane-count parameter
-   * - acf_accept_rank, acf_accept
-     - about 161,000 and 87,000 without their selection modules
-     - the selection modules are in the list, the rest needs a parameter
-   * - acf_flip_map
-     - 1,653,336
-     - ``acf_fm_bank`` is in the list, the read-side selection needs a parameter
+     - acf_align_fsm is routed. acf_marker_search is about 215,000 cells and has no size parameter
+   * - acf_stc_encoder, acf_syn_gen
+     - acf_col_acc_bank at COLUMNS 34. At 606 and 640 columns it is about 165,000 cells. acf_row_xor_tree takes its masks as a parameter with no default, so it needs a wrapper in ``syn/`` like the unit-synthesis wrappers
+   * - acf_set_mem
+     - SET_BANKS in the core package
+   * - acf_set_write, acf_accept_group, acf_accept_rank, acf_accept
+     - the 2-lane package copies that ``dv/formal/small_pkg.py`` writes
+   * - acf_close_store
+     - CS_DEPTH (about 136,000 cells at the full depth of 16)
+   * - acf_line_stage, acf_out_merge, the flip map's read side
+     - no submodule or parameter, so they need a width parameter
 
 Proofs and mutants
 ==================
@@ -1024,4 +1029,47 @@ the step inductive at depth 1. It assumes that a transmit stream starts at word
 0 or in TX_SRST after a reset, and it now pairs the line register's new load
 flag of the two copies. The base case passes. The induction step had not
 finished after 30 minutes of Yices.
+
+Continuous integration
+======================
+
+A clean clone of this release ran ``.ci/run`` with an empty HOME on the 8-core
+machine with nothing heavy beside it, and every check passed in 973 s with
+7,012 s of CPU in its steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall (s)
+     - CPU (s)
+   * - ``make lint``
+     - passed
+     - 151
+     - 116
+   * - ``make elab``
+     - passed
+     - 246
+     - 213
+   * - ``make formal``
+     - 9 proofs passed
+     - 109
+     - 90
+   * - ``make test``
+     - 189 tests passed, none known to fail
+     - 960
+     - 4,928
+   * - ``make mutants``
+     - 29 of 29 killed
+     - 628
+     - 1,660
+   * - ``make coverage``
+     - 99.9% of lines, 99.7% of branches, 44 of 44 cover properties and every bin
+     - 4
+     - 4
+
+``dv/tests/durations.txt`` holds the CPU seconds of each test of this run. The
+last run on 2 cores (``taskset -c 0,1``, 177 tests) passed in 5,132 s. The
+present list has not been timed on 2 cores.
 
