@@ -178,7 +178,7 @@ synth: $(SYN_TIMING) $(SYN_MODELS) $(SYN_TOP_NETLIST)
 
 # Time the whole flat hierarchy at the top, which needs about 20.5 GB
 synth-flat: $(SYN_NETLISTS) $(SYN_TOP_NETLIST)
-	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
+	$(SYN_ENV) UNIT_STA_GROUPS=2000 UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
 	  sta -no_splash -exit syn/unit_sta.tcl > $(SYN_DIR)/$(TOP)/sta_flat.log
 	@grep -h "^unit_sta:" $(SYN_DIR)/$(TOP)/sta_flat.log
 	@sed -n '/^Endpoint/,/^$$/p' $(SYN_DIR)/$(TOP)/sta_flat.log

@@ -49,3 +49,32 @@ puts [format "unit_sta: %s, %d cells, %d flops, %d macros, worst slack %.0f ps, 
   [sta::worst_slack -max] [sta::total_negative_slack -max]]
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
 report_checks -path_delay max -format full -fields {fanout}
+
+# Group the worst endpoints by register, when asked
+if {[info exists ::env(UNIT_STA_GROUPS)]} {
+  set worst [dict create]
+  set path_ends [find_timing_paths -path_delay max -group_path_count $::env(UNIT_STA_GROUPS) \
+    -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end $path_ends {
+    set name [regsub -all {\[[0-9]+\]} [get_full_name [$path_end pin]] {}]
+    set name [regsub {_reg(_[0-9_]+)?/[A-Z]+$} $name {}]
+    set name [regsub {/[A-Z]+$} $name {}]
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {![dict exists $worst $name]} {
+      dict set worst $name [list $slack 1]
+    } else {
+      lassign [dict get $worst $name] first count
+      dict set worst $name [list $first [expr {$count + 1}]]
+    }
+  }
+  puts [format "unit_sta: worst endpoint groups among the %d worst endpoints" [llength $path_ends]]
+  set shown 0
+  foreach {name entry} $worst {
+    if {$shown == 10} {
+      break
+    }
+    lassign $entry slack count
+    puts [format "unit_sta: group %-80s %8.0f ps %5d endpoints" $name $slack $count]
+    incr shown
+  }
+}
