@@ -39,6 +39,8 @@ SYN_ILM_CELLS ?= 40000
 # Units kept as logic models whatever their size, because an extracted timing
 # model takes one timing search per input bit and the flip map has 42,633
 SYN_ILM_UNITS ?= acf_flip_map
+# Endpoints that the flat timing searches to list the worst register groups
+SYN_FLAT_ENDPOINTS ?= 100000
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
@@ -176,9 +178,10 @@ synth: $(SYN_TIMING) $(SYN_MODELS) $(SYN_TOP_NETLIST)
 	  sta -no_splash -exit syn/top_sta.tcl > $(SYN_DIR)/$(TOP)/sta.log
 	syn/synth_report.py $(SYN_DIR) $(TOP) $(SYN_UNITS)
 
-# Time the whole flat hierarchy at the top, which needs about 20.5 GB
+# Time the whole flat hierarchy at the top, which needs about 20.5 GB, and list
+# the worst slack of each unit instance and register group
 synth-flat: $(SYN_NETLISTS) $(SYN_TOP_NETLIST)
-	$(SYN_ENV) UNIT_STA_GROUPS=2000 UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
+	$(SYN_ENV) UNIT_STA_GROUPS=$(SYN_FLAT_ENDPOINTS) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
 	  sta -no_splash -exit syn/unit_sta.tcl > $(SYN_DIR)/$(TOP)/sta_flat.log
 	@grep -h "^unit_sta:" $(SYN_DIR)/$(TOP)/sta_flat.log
 	@sed -n '/^Endpoint/,/^$$/p' $(SYN_DIR)/$(TOP)/sta_flat.log

@@ -67,6 +67,16 @@ if {[info exists ::env(UNIT_STA_GROUPS)]} {
       dict set worst $name [list $first [expr {$count + 1}]]
     }
   }
+  set units [dict create]
+  foreach {name entry} $worst {
+    set instance [lindex [split $name /] 0]
+    if {[string first / $name] >= 0 && ![dict exists $units $instance]} {
+      dict set units $instance [lindex $entry 0]
+    }
+  }
+  foreach {instance slack} $units {
+    puts [format "unit_sta: instance %-60s %8.0f ps" $instance $slack]
+  }
   puts [format "unit_sta: worst endpoint groups among the %d worst endpoints" [llength $path_ends]]
   set shown 0
   foreach {name entry} $worst {
