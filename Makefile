@@ -185,6 +185,9 @@ synth-flat: $(SYN_NETLISTS) $(SYN_TOP_NETLIST)
 	  sta -no_splash -exit syn/unit_sta.tcl > $(SYN_DIR)/$(TOP)/sta_flat.log
 	@grep -h "^unit_sta:" $(SYN_DIR)/$(TOP)/sta_flat.log
 	@sed -n '/^Endpoint/,/^$$/p' $(SYN_DIR)/$(TOP)/sta_flat.log
+	@slack=$$(sed -n 's/^unit_sta: $(TOP), .* worst slack \(-\?[0-9]*\) ps.*/\1/p' $(SYN_DIR)/$(TOP)/sta_flat.log); \
+	if [ -z "$$slack" ]; then echo "synth-flat: no worst slack in the timing log"; exit 1; fi; \
+	if [ $$slack -lt 0 ]; then echo "synth-flat: worst slack $$slack ps is negative"; exit 1; fi
 
 # Map the top with the units as black boxes
 $(SYN_TOP_NETLIST): $(SYN_NETLISTS) $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl syn/box_buffers.py
