@@ -16,9 +16,9 @@ cutpoint w:rank_accept_valid_q2 w:rank_accept_flip_q2 w:rank_accept_syn_q2 w:ran
 async2sync
 
 [files]
-small/acf_pkg.sv
-small/acf_core_pkg.sv
-small/acf_upd_path_pkg.sv
+${ACF_SMALL_PKG}/acf_pkg.sv
+${ACF_SMALL_PKG}/acf_core_pkg.sv
+${ACF_SMALL_PKG}/acf_upd_path_pkg.sv
 ../../rtl/core/acf_accept_word_mask.sv
 ../../rtl/core/acf_accept_syn_mux.sv
 ../../rtl/core/acf_accept_fm_mux.sv

@@ -13,9 +13,9 @@ prep -top acf_accept_formal
 async2sync
 
 [files]
-small/acf_pkg.sv
-small/acf_core_pkg.sv
-small/acf_upd_path_pkg.sv
+${ACF_SMALL_PKG}/acf_pkg.sv
+${ACF_SMALL_PKG}/acf_core_pkg.sv
+${ACF_SMALL_PKG}/acf_upd_path_pkg.sv
 ../../rtl/core/acf_accept_word_mask.sv
 ../../rtl/core/acf_accept_syn_mux.sv
 ../../rtl/core/acf_accept_fm_mux.sv

@@ -1,12 +1,11 @@
 #!/usr/bin/env python3
-"""Write the small package copies that the acceptance proof reads"""
+"""Write the small package copies that the acceptance proofs read"""
 
 import pathlib
 import re
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-OUT = ROOT / "dv" / "formal" / "small"
 
 # Two lanes make the one lane pair that a forward word belongs to, and flip-map
 # queues of two entries are still filled by the two ports of one cycle. The
@@ -49,22 +48,16 @@ def small_text(source, sizes):
     return title + "\n" + notice + "\n" + body
 
 
-# Compare the committed copies with the output when asked to check
+# Write the copies into the folder given, which the proof jobs name in ACF_SMALL_PKG
 def main():
-    check = "--check" in sys.argv[1:]
-    stale = 0
-    OUT.mkdir(exist_ok=True)
+    if len(sys.argv) != 2:
+        sys.exit("usage: small_pkg.py OUT_DIR")
+    out = pathlib.Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
     for source, sizes in SIZES.items():
-        path = OUT / pathlib.Path(source).name
-        text = small_text(source, sizes)
-        if check:
-            if not path.exists() or path.read_text() != text:
-                print(f"small_pkg: {path.relative_to(ROOT)} differs from its generator output")
-                stale += 1
-        else:
-            path.write_text(text)
-            print(f"small_pkg: wrote {path.relative_to(ROOT)}")
-    sys.exit(1 if stale else 0)
+        path = out / pathlib.Path(source).name
+        path.write_text(small_text(source, sizes))
+        print(f"small_pkg: wrote {path.name} from {source}")
 
 
 if __name__ == "__main__":

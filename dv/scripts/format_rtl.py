@@ -13,7 +13,6 @@ RTL = ROOT / "rtl"
 MUTANTS = ROOT / "dv" / "mutants" / "table.tsv"
 FAULTS = ROOT / "dv" / "formal" / "faults.tsv"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
-SMALL_PKG = ROOT / "dv" / "formal" / "small_pkg.py"
 SUFFIXES = (".sv", ".svh", ".v")
 STRING = re.compile(r'"(?:\\.|[^"\\\n])*"')
 
@@ -263,7 +262,6 @@ def main():
     EXCLUSIONS.write_text(exclusions)
     for note in notes:
         print(f"format: {note}")
-    subprocess.run([sys.executable, str(SMALL_PKG)], check=True)
     print(f"format: {len(changed)} of {len(files)} files reformatted, {len(notes)} table entries moved")
 
 

@@ -25,11 +25,13 @@ fi
 # Prove every job
 prove() {
   local job name log
-  # Stop a proof from reading small packages that no longer follow the product's
-  if ! python3 dv/formal/small_pkg.py --check; then
-    failed=$((failed + 1))
-    echo "formal: the small package copies are stale, run dv/formal/small_pkg.py"
+  # Write the small package copies that the acceptance jobs read
+  if ! python3 dv/formal/small_pkg.py "$build_dir/small"; then
+    echo "formal: dv/formal/small_pkg.py failed"
+    echo "formal: $passed passed, 1 failed"
+    exit 1
   fi
+  export ACF_SMALL_PKG="$build_dir/small"
   for job in dv/formal/*.sby; do
     name=$(basename "$job" .sby)
     log="$build_dir/$name.log"
@@ -81,6 +83,13 @@ open(path, "w").write(text.replace(old + "\n", new + "\n"))' "$copy/$file" "$old
       continue
     fi
 
+    # Write the small packages from the copy, because a fault can change them
+    if ! python3 "$copy/dv/formal/small_pkg.py" "$copy/small" > /dev/null; then
+      failed=$((failed + 1))
+      echo "formal: fault $number ($job) FAILED, the small packages were not written"
+      continue
+    fi
+
     # Look for a trace to the given depth when the proof is by induction, whose
     # base case alone is too short to reach the fault
     if [[ "$depth" != - ]]; then
@@ -91,7 +100,7 @@ text = re.sub(r"^mode prove$", "mode bmc", text, flags=re.M)
 text = re.sub(r"^depth [0-9]+$", "depth " + depth, text, flags=re.M)
 open(path, "w").write(text)' "$copy/dv/formal/$job.sby" "$depth"
     fi
-    (cd "$copy/dv/formal" && timeout 900 sby -f "$job.sby" -d "$copy/sby") > "$log" 2>&1
+    (cd "$copy/dv/formal" && ACF_SMALL_PKG="$copy/small" timeout 900 sby -f "$job.sby" -d "$copy/sby") > "$log" 2>&1
     if grep -q -E 'DONE \(FAIL|returned FAIL' "$log"; then
       passed=$((passed + 1))
       echo "formal: fault $number caught by $job: $fault ($(grep -o -E 'Assert failed in [^ ]* [^ ]*|failed for induction|returned FAIL' "$log" | head -1))"

@@ -37,18 +37,20 @@ reset, in which the unit is still empty.
 
 ## Acceptance at a small size
 
-The acceptance takes its sizes from the packages, so its jobs read copies of
-them from `small/` in place of the product's. `small_pkg.py` writes the copies
-with 2 lanes, 2 set-memory banks, 2 flip-map rows and flip-map queues of
-depth 2, and with the index widths that follow from them, and copies every
-other line unchanged. Two lanes make the one lane pair that a forward word
-belongs to, and a flip-map queue of depth 2 is still filled by the two ports
-of one cycle, so groups still collide in their queues. The syndrome queues
-keep their depth of 4. At depth 2 their 2-bit room count wraps in the planted
+The acceptance takes its sizes from the packages, so its jobs read small
+copies of them in place of the product's. Before the proofs, `make formal`
+runs `small_pkg.py`, which writes the copies into `build/formal/small/`, and
+the jobs find them through the `ACF_SMALL_PKG` variable. The copies have 2
+lanes, 2 set-memory banks, 2 flip-map rows and flip-map queues of depth 2,
+with the index widths that follow from them, and every other line is copied
+unchanged. Two lanes make the one lane pair that a forward word belongs to,
+and a flip-map queue of depth 2 is still filled by the two ports of one
+cycle, so groups still collide in their queues. The syndrome queues keep
+their depth of 4. At depth 2 their 2-bit room count wraps in the planted
 fault F8, which then only rejects groups and is no longer caught. Three lanes
-are not possible, because the lanes of the design come in pairs. `make formal`
-fails when a copy differs from what the script writes, so run the script
-after every change of the three packages.
+are not possible, because the lanes of the design come in pairs. No copy is
+committed, so a change of the three packages reaches the proofs at once. The
+fault runs write the copies from their own copy of the tree.
 
 The four acceptance jobs use one harness and one checker. The harness chains
 `acf_accept_group`, `acf_accept_rank` and `acf_accept` and drives the lane
