@@ -16,104 +16,166 @@ document.
 Ports
 =====
 
-All ports are synchronous to ``clk`` and sampled on its rising edge.
+All ports are synchronous to ``clk`` and sampled on its rising edge. The
+reset column gives the value of an output while ``rst_n`` holds the block in
+reset. Section Resets gives when each output starts after the release.
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 6 8 10 54
 
    * - Port
      - Dir
      - Width
+     - Reset
      - Meaning
    * - ``clk``
      - in
      - 1
+     - –
      - Clock, 333.33 MHz
    * - ``rst_n``
      - in
      - 1
+     - –
      - Asynchronous reset, active low, release synchronized inside
    * - ``paddr``
      - in
      - 12
+     - –
      - APB4 byte address
-   * - ``psel``, ``penable``, ``pwrite``
+   * - ``psel``
      - in
-     - 1 each
-     - APB4 control
+     - 1
+     - –
+     - APB4 select
+   * - ``penable``
+     - in
+     - 1
+     - –
+     - APB4 enable
+   * - ``pwrite``
+     - in
+     - 1
+     - –
+     - APB4 write
    * - ``pwdata``
      - in
      - 32
+     - –
      - APB4 write data
    * - ``pstrb``
      - in
      - 4
+     - –
      - APB4 write strobes
    * - ``pprot``
      - in
      - 3
+     - –
      - APB4 protection, ignored
    * - ``prdata``
      - out
      - 32
+     - 0
      - APB4 read data
    * - ``pready``
      - out
      - 1
-     - Low while the block is in reset, high otherwise, so every access
+     - 0
+     - Low while the block is in reset and high otherwise, so every access
        completes in its first access cycle
    * - ``pslverr``
      - out
      - 1
+     - 0
      - High in the completing cycle of an access to an unmapped address, low
        otherwise
    * - ``irq``
      - out
      - 1
-     - OR of the enabled interrupt status bits, level
-   * - ``s_client_tvalid``, ``s_client_tready``
-     - in, out
-     - 1 each
-     - Transmit client handshake
+     - 0
+     - Interrupt request, level, high while an enabled interrupt status bit is
+       set
+   * - ``s_client_tvalid``
+     - in
+     - 1
+     - –
+     - Transmit client word valid
+   * - ``s_client_tready``
+     - out
+     - 1
+     - 0
+     - Transmit client word ready, depends on ``s_client_tdest``
    * - ``s_client_tdata``
      - in
      - 1,280
+     - –
      - Transmit client word, bit 0 sent first
    * - ``s_client_tdest``
      - in
      - 2
-     - Channel of the word
+     - –
+     - Channel of the transmit client word
    * - ``m_client_tvalid``
      - out
      - 1
+     - 0
      - Receive client word valid, no ``tready``
    * - ``m_client_tdata``
      - out
      - 1,280
+     - not reset
      - Receive client word, bit 0 received first
    * - ``m_client_tdest``
      - out
      - 2
-     - Channel of the word
+     - not reset
+     - Channel of the receive client word
    * - ``m_client_tuser``
      - out
      - 1
+     - not reset
      - The word belongs to a frame that kept an uncorrectable codeword
-   * - ``s_gcc_tvalid``, ``s_gcc_tready``, ``s_gcc_tdata``
-     - in, out, in
-     - 1, 1, 8
-     - Transmit communication channel bytes
-   * - ``m_gcc_tvalid``, ``m_gcc_tready``, ``m_gcc_tdata``
-     - out, in, out
-     - 1, 1, 8
-     - Receive communication channel bytes
+   * - ``s_gcc_tvalid``
+     - in
+     - 1
+     - –
+     - Transmit GCC byte valid
+   * - ``s_gcc_tready``
+     - out
+     - 1
+     - 0
+     - Transmit GCC byte ready
+   * - ``s_gcc_tdata``
+     - in
+     - 8
+     - –
+     - Transmit GCC byte, bit 0 sent first
+   * - ``m_gcc_tvalid``
+     - out
+     - 1
+     - 0
+     - Receive GCC byte valid
+   * - ``m_gcc_tready``
+     - in
+     - 1
+     - –
+     - Receive GCC byte ready
+   * - ``m_gcc_tdata``
+     - out
+     - 8
+     - not reset
+     - Receive GCC byte, bit 0 received first
    * - ``tx_line_data``
      - out
      - 1,280
+     - 0
      - Transmit line word, one every cycle, bit 0 first
    * - ``rx_line_data``
      - in
      - 1,280
+     - –
      - Receive line word, one every cycle, bit 0 first, any bit offset
 
 The receive client port has no ``tready`` because the client mapper must take
@@ -689,31 +751,35 @@ the counter.
      - Words dropped for channel 0..3 (inactive channel or flush)
 
 The fields of each register are listed below. Bits that are not listed are
-reserved. The counters and PRE_FEC are 32-bit values without fields.
+reserved. The counters are the registers of access RC in the register map.
 
 .. list-table:: Register fields
    :header-rows: 1
-   :widths: 14 8 18 8 8 44
+   :widths: 14 8 8 18 8 8 36
 
    * - Register
      - Bits
+     - Width
      - Field
      - Access
      - Reset
      - Meaning
    * - ID
      - 31:0
+     - 32
      - ID
      - RO
      - 0x4143_4631
      - Block identifier
    * - CTRL
      - 0
+     - 1
      - TX_SRST
      - RW
      - 0
      - Holds the transmit path in reset while one
    * - CTRL
+     - 1
      - 1
      - RX_SRST
      - RW
@@ -721,6 +787,7 @@ reserved. The counters and PRE_FEC are 32-bit values without fields.
      - Holds the receive path in reset while one
    * - TX_CFG
      - 1:0
+     - 2
      - CHAN
      - RW
      - 0
@@ -729,12 +796,14 @@ reserved. The counters and PRE_FEC are 32-bit values without fields.
        it is
    * - TX_CFG
      - 2
+     - 1
      - FEC_BYPASS
      - RW
      - 0
      - Send zero parity and set FEC_BYPASS in the mode ID
    * - RX_CFG
      - 2:0
+     - 3
      - W
      - RW
      - 6
@@ -742,35 +811,41 @@ reserved. The counters and PRE_FEC are 32-bit values without fields.
        limit
    * - RX_CFG
      - 3
+     - 1
      - FEC_BYPASS
      - RW
      - 0
      - Output the received data uncorrected
    * - ALIGN_CFG
      - 3:0
+     - 4
      - T
      - RW
      - 8
      - Largest Hamming distance of a good marker, a value above 8 is taken as 8
    * - ALIGN_CFG
      - 11:8
+     - 4
      - N_LOCK
      - RW
      - 2
      - Good markers in a row for sync, a value below 2 is taken as 2
    * - ALIGN_CFG
      - 19:16
+     - 4
      - N_LOSS
      - RW
      - 4
      - Bad markers in a row for loss of frame, 0 is taken as 1
    * - LINE_CFG
      - 0
+     - 1
      - PRBS_GEN_EN
      - RW, TX
      - 0
      - Send the line PRBS in place of the frames
    * - LINE_CFG
+     - 1
      - 1
      - PRBS_CHK_EN
      - RW, RX
@@ -778,36 +853,42 @@ reserved. The counters and PRE_FEC are 32-bit values without fields.
      - Count PRBS errors on ``rx_line_data`` in PRBS_ERR
    * - LINE_CFG
      - 2
+     - 1
      - LINE_LOOPBACK
      - RW, TX
      - 0
      - Drive ``tx_line_data`` from ``rx_line_data``
    * - LINE_CFG
      - 3
+     - 1
      - CLIENT_LOOPBACK
      - RW, RX
      - 0
      - Drive ``m_client`` from the transmit slot stream
    * - LINE_CFG
      - 4
+     - 1
      - ERR_RATIO_EN
      - RW, TX
      - 0
      - Flip the last bit of every G line bits
    * - LINE_CFG
      - 5
+     - 1
      - ERR_BURST_EN
      - RW, TX
      - 0
      - Flip a burst in one line word of every frame
    * - ERR_GAP
      - 15:0
+     - 16
      - G
      - RW
      - 100
      - Error gap in line bits, a value below 100 is taken as 100
    * - ERR_BURST
      - 10:0
+     - 11
      - POS
      - RW
      - 0
@@ -815,12 +896,14 @@ reserved. The counters and PRE_FEC are 32-bit values without fields.
        nothing
    * - ERR_BURST
      - 22:12
+     - 11
      - LEN
      - RW
      - 0
      - Burst length in bits, cut at bit 1,279 of the word, 0 flips nothing
    * - ERR_BURST
      - 31:23
+     - 9
      - WORD
      - RW
      - 0
@@ -828,48 +911,56 @@ reserved. The counters and PRE_FEC are 32-bit values without fields.
        nothing
    * - IRQ_STATUS
      - 10:0
+     - 11
      - Events
      - RW1C
      - 0
      - One bit per event (table Interrupt events)
    * - IRQ_MASK
      - 10:0
+     - 11
      - Mask
      - RW
      - 0
      - A one enables the event of the same bit onto ``irq``
    * - STATUS
      - 1:0
+     - 2
      - ALIGN_STATE
      - RO
      - 0
      - Aligner state, 0 hunt, 1 presync, 2 sync, 3 loss
    * - STATUS
      - 2
+     - 1
      - IN_FRAME
      - RO
      - 0
      - The aligner is in sync or loss
    * - STATUS
      - 3
+     - 1
      - LOF
      - RO
      - 0
      - Loss of frame, see below
    * - STATUS
      - 4
+     - 1
      - LOMF
      - RO
      - 0
      - Loss of multiframe
    * - STATUS
      - 5
+     - 1
      - RX_BDI
      - RO
      - 0
      - BDI of the last received frame, 0 while out of frame
    * - STATUS
      - 6
+     - 1
      - MODE_MISMATCH
      - RO
      - 0
@@ -877,34 +968,53 @@ reserved. The counters and PRE_FEC are 32-bit values without fields.
        use, see below
    * - STATUS
      - 9:7
+     - 3
      - W_IN_USE
      - RO
      - 0
      - Window of the running epoch, 0 while the decoder is idle
    * - STATUS
      - 11:10
+     - 2
      - RX_CHAN
      - RO
      - 0
      - Channelization of the last frame the receiver started to output
    * - STATUS
      - 13:12
+     - 2
      - TX_CHAN
      - RO
      - 0
      - Channelization of the transmit frame whose boundary passed last
    * - STATUS
      - 14
+     - 1
      - TX_ANNOUNCING
      - RO
      - 0
      - That frame announces a channelization change
    * - STATUS
      - 15
+     - 1
      - OUT_ADJUSTING
      - RO
      - 0
      - The output pauses or catches up after a change of W or a lock
+   * - PRE_FEC
+     - 31:0
+     - 32
+     - PRE_FEC
+     - RO
+     - 0
+     - Corrected bits in the last completed run of 64 output frames
+   * - Each counter
+     - 31:0
+     - 32
+     - Count
+     - RC
+     - 0
+     - Events since the last read, saturating at 0xFFFF_FFFF
 
 A field with a limit (W, T, N_LOCK, N_LOSS, G) reads back as written, and the
 limit applies to the value the logic uses.
@@ -973,8 +1083,9 @@ lock. PRE_FEC is not cleared by a read.
 
 Counters are 32 bits, start at zero and saturate at 0xFFFF_FFFF, where they
 stay until read. RC means that a read returns the value and clears the
-counter. The events of one cycle add together, such as the words of several
-channels flushed at one switch.
+counter. The events of one cycle add together. For example, TX_DROP of a
+channel can count the two words flushed at a switch and a word accepted for
+that channel in the same cycle.
 
 .. list-table:: Interrupt events
    :header-rows: 1
@@ -1012,11 +1123,11 @@ cycle returns them, is nonzero. A status or mask change is therefore seen on
 Counter and interrupt timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every counter and interrupt status bit shows its event a fixed number of
-cycles after it. The timing table gives the first cycle in which a read shows
-the event, as the read whose access phase falls in that cycle returns it. A
-read in an earlier cycle returns the value before the event. The receive
-events are placed at the ports by the following cycles.
+The counters, PRE_FEC and the interrupt status bits show each event a fixed
+number of cycles after it. The timing table gives the first cycle in which a
+read shows the event, as the read whose access phase falls in that cycle
+returns it. A read in an earlier cycle returns the value before the event. The
+receive events are placed at the ports by the following cycles.
 
 .. list-table:: Receive event cycles
    :header-rows: 1
@@ -1088,6 +1199,10 @@ events are placed at the ports by the following cycles.
      - The PRBS checker counts errors in the word on ``rx_line_data`` in
        cycle n
      - n + 5
+   * - PRE_FEC
+     - A run completes at the receive boundary of frame f, the frame after
+       its 64th
+     - B(f) + 1
 
 The counts of one event show in one cycle, so a read never sees part of a
 row pair's corrected bits or of a frame's BEI.
@@ -1096,8 +1211,8 @@ Requests that meet
 ------------------
 
 The table gives the outcome wherever two requests can meet on one register,
-counter, buffer or path, or the section that gives it. Any other requests
-act on separate state, so their order is free.
+counter, buffer or path. Any other requests act on separate state, so their
+order is free.
 
 .. list-table::
    :header-rows: 1
@@ -1112,36 +1227,74 @@ act on separate state, so their order is free.
      - The read returns the value before the increment, and the counter then
        holds the increment
    * - Increment of a saturated counter
-     - Section Status, counters and interrupts
+     - The counter stays at 0xFFFF_FFFF until it is read
+   * - PRE_FEC read in the cycle a run completes
+     - The read returns the previous run, and the next read returns the new
+       one
    * - Write of one to an IRQ_STATUS bit in the cycle of its event
      - The bit stays set, and ``irq`` follows it
-   * - IRQ_MASK or IRQ_STATUS write in the cycle of an event
-     - ``irq`` follows the registers, section Status, counters and interrupts
+   * - IRQ_STATUS write in the cycle of an event on another bit
+     - Both act. From the next cycle the event bit is set, the bits written
+       with one are clear, and ``irq`` follows
+   * - IRQ_MASK write in the cycle of an event
+     - From the next cycle IRQ_STATUS holds the event and IRQ_MASK the
+       written value, and ``irq`` follows both
    * - Several writes to a shadowed register before one load
      - Only the value held at the load reaches the logic
    * - Write to a shadowed register in the cycle of its load
-     - The write reaches the logic at the following load
+     - The load takes the old value, and the write reaches the logic at the
+       following load
+   * - Write to a shadowed register while its path is held in soft reset, or
+       for the receive path while it is out of frame
+     - The value is in use two cycles after the write completes
+   * - RX_CFG.W write in the cycle of an epoch start
+     - The epoch that starts in that cycle keeps the W in use. The new value
+       reaches the receive shadow at the next receive boundary, and the
+       decoder adopts it at the first epoch start after that boundary
+   * - Receive boundary in the cycle of an epoch start
+     - A W loaded there is too late for that epoch, and the epoch that
+       follows adopts it
+   * - TX_CFG.CHAN write in the cycle of a transmit boundary
+     - The boundary compares the old value, so an announcement can start only
+       at the next boundary
    * - TX_CFG.CHAN write while an announcement runs
-     - Section Channelization
+     - The write waits for the switch. If the register then differs from the
+       new channelization, the next announcement starts with frame F0 + 4
    * - TX_SRST set while an announcement runs
      - The announcement is dropped, and frame 0 after the release starts
        without one
+   * - ``s_client`` word or ``s_gcc`` byte accepted in the cycle a CTRL write
+       sets TX_SRST
+     - The word or byte is accepted and then discarded by the reset without a
+       count
+   * - ``s_client`` word for a full FIFO in the cycle a word leaves it
+     - The word is not accepted in that cycle, because a word that leaves
+       does not make room until the next cycle
+   * - ``s_client`` word in the cycle slot 0 leaves its FIFO at a channel
+       switch
+     - The word is judged by the channel activity of the new frame (section
+       Transmit path)
+   * - ``s_gcc`` byte in a cycle that starts with 256 bytes not yet assigned
+       to a frame
+     - The byte is not accepted in that cycle, also when the snapshot of the
+       next frame takes bytes in it
+   * - Received GCC byte for a full FIFO while ``m_gcc`` takes a byte
+     - The byte is dropped and counted in GCC_DROP, because a byte taken in
+       the same cycle does not make room
+   * - Byte on ``m_gcc`` in the cycle a CTRL write sets RX_SRST
+     - A byte not taken in that cycle stays valid until it is taken (section
+       Resets)
+   * - RX_SRST set or loss of frame while a PRE_FEC run is in progress
+     - The run is dropped, also when its completing boundary falls in the
+       first cycle of the reset or after it. PRE_FEC keeps the last completed
+       run
    * - RX_SRST set while the window grows, pauses or catches up after a
        change of W
-     - The decoder is flushed. After the next lock the window grows from 1
-       to the W in use, as after any lock
+     - The decoder is flushed. After the next lock the window grows from 1 to
+       the W in use, as after any lock
    * - RX_SRST set while the receiver holds an armed channelization switch
      - The switch is dropped, and RX_CHAN is 1x400G until the first frame
        after the next lock adopts its CUR_CHAN
-   * - ``s_client`` word for a full FIFO in the cycle a word leaves it, or in
-       the cycle of a channel switch
-     - Section Transmit path
-   * - ``s_gcc`` byte while 256 bytes are not yet assigned to a frame
-     - Section Transmit path
-   * - Received GCC byte for a full FIFO while ``m_gcc`` takes a byte
-     - Section Receive path
-   * - Byte on ``m_gcc`` in the cycle a CTRL write sets RX_SRST
-     - Section Resets
    * - Loss of frame decided in the cycle a CTRL write sets RX_SRST
      - It is counted in LOF_EVENTS and sets IRQ_STATUS bit 5
    * - TX_SRST and RX_SRST set or cleared by one CTRL write
@@ -1149,9 +1302,10 @@ act on separate state, so their order is free.
    * - ``rst_n`` asserted while a soft reset bit is set
      - ``rst_n`` clears CTRL, so both paths run when the block leaves reset
    * - APB access waiting when ``rst_n`` is asserted
-     - Section Resets
+     - ``pready`` is low from the assertion, so the access completes in cycle
+       R on the registers at their reset values (section Resets)
    * - ERR_RATIO_EN and ERR_BURST_EN on the same line bit
-     - Section Line stage
+     - The bit is flipped once
 
 Resets
 ======
