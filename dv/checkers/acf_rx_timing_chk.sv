@@ -45,26 +45,6 @@ module acf_rx_timing_chk
   localparam int WORD_BITS = 1280;
   localparam int MEMORIES = 7;
   localparam int REPORT_LIMIT = 8;
-  localparam int CATCHUP_FIRST[GAIN_MAX] = '{
-      0,
-      2,
-      18,
-      37,
-      56,
-      75,
-      94,
-      112,
-      131,
-      150,
-      169,
-      188,
-      207,
-      225,
-      244,
-      263,
-      282,
-      301
-  };
 
   typedef struct {
     int start;
@@ -254,15 +234,13 @@ module acf_rx_timing_chk
   function automatic void start_block(block_due_t block);
     int gain;
     int pair;
-    int used;
     int cycle;
     gain  = (now - block.due > GAIN_MAX) ? GAIN_MAX : now - block.due;
     pair  = 0;
-    used  = 0;
     cycle = now + WINDOW_LAT;
     while (pair < FRAME) begin
       bit second;
-      second = used < gain && pair == CATCHUP_FIRST[used];
+      second = acf_rx_model_pkg::catchup_doubles(pair, gain);
       window_expected[cycle] = '{pair: pair, second: second};
       for (int k = pair; k <= pair + int'(second); k++) begin
         int j;
@@ -283,7 +261,6 @@ module acf_rx_timing_chk
         end
       end
       pair += second ? 2 : 1;
-      used += int'(second);
       cycle++;
     end
     busy_until = now + FRAME - gain;

@@ -38,27 +38,6 @@ module acf_window_mem_chk
     input logic [DL_BANKS-1:0] delay_buffer_load
 );
 
-  localparam int PAIR_LIST[CATCHUP_PAIRS] = '{
-      0,
-      2,
-      18,
-      37,
-      56,
-      75,
-      94,
-      112,
-      131,
-      150,
-      169,
-      188,
-      207,
-      225,
-      244,
-      263,
-      282,
-      301
-  };
-
   typedef struct {
     int first;
     bit second;
@@ -521,19 +500,16 @@ module acf_window_mem_chk
           longint start;
           int gain;
           int pair;
-          int used;
           longint cycle;
           start = now;
           gain  = (start - due[0] > longint'(CATCHUP_PAIRS)) ? CATCHUP_PAIRS : int'(start - due[0]);
           void'(due.pop_front());
           pair  = 0;
-          used  = 0;
           cycle = start + longint'(WIN_OUT_LAT);
           while (pair < WORDS_PER_FRAME) begin
-            if (used < gain && pair == PAIR_LIST[used]) begin
+            if (acf_rx_model_pkg::catchup_doubles(pair, gain)) begin
               expected[cycle] = '{first: pair, second: 1'b1};
               pair += 2;
-              used++;
             end else begin
               expected[cycle] = '{first: pair, second: 1'b0};
               pair++;

@@ -28,6 +28,24 @@ package acf_model_pkg;
   typedef row_t block_t[ROW_W];
   typedef client_t frame_slots_t[SLOTS_PER_FRAME];
 
+  // Read the two staircase blocks of the galois vectors, one row a line
+  function automatic void read_stc_blocks(string path, string bench, output block_t blocks[2]);
+    int fd;
+    int row;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "%s: cannot open %s", bench, path);
+    row = 0;
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() < 2 || line.substr(0, 1) == "//") continue;
+      if ($sscanf(line, "%h", blocks[row/ROW_W][row%ROW_W]) != 1)
+        $fatal(1, "%s: bad block line %s", bench, line);
+      row++;
+    end
+    $fclose(fd);
+    if (row != 2 * ROW_W) $fatal(1, "%s: %0d block rows, expected %0d", bench, row, 2 * ROW_W);
+  endfunction
+
   typedef struct {
     bit fail;
     int count;

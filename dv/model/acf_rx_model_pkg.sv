@@ -47,6 +47,14 @@ package acf_rx_model_pkg;
       301
   };
 
+  // Tell whether a row pair leaves together with the next one in a frame of this gain
+  function automatic bit catchup_doubles(int pair, int gain);
+    for (int i = 0; i < gain && i < $size(CATCHUP_FIRST); i++) begin
+      if (CATCHUP_FIRST[i] == pair) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   typedef logic [FM_SEG_W-1:0] segment_t;
   typedef logic [CHUNK_W-1:0] chunk_t;
   typedef logic [CLIENT_SPAN-1:0] client_span_t;
@@ -1184,11 +1192,9 @@ package acf_rx_model_pkg;
       if (now != out_next_cycle) return;
       blocks.push_back(entry.block);
       pairs.push_back(out_next_pair);
-      for (int i = 0; i < entry.gain; i++) begin
-        if (CATCHUP_FIRST[i] == out_next_pair) begin
-          blocks.push_back(entry.block);
-          pairs.push_back(out_next_pair + 1);
-        end
+      if (catchup_doubles(out_next_pair, entry.gain)) begin
+        blocks.push_back(entry.block);
+        pairs.push_back(out_next_pair + 1);
       end
     endfunction
 

@@ -127,23 +127,9 @@ module tb_model;
 
   // Check two staircase blocks from B_(-1) zero
   task automatic run_staircase();
-    int fd;
-    int row;
-    string line;
     block_t blocks[2];
     block_t columns;
-    fd  = open_vectors("stc_blocks.hex");
-    row = 0;
-    while ($fgets(
-        line, fd
-    )) begin
-      if (comment_line(line)) continue;
-      if ($sscanf(line, "%h", blocks[row/ROW_W][row%ROW_W]) != 1)
-        $fatal(1, "tb_model: bad block line %s", line);
-      row++;
-    end
-    $fclose(fd);
-    if (row != 2 * ROW_W) $fatal(1, "tb_model: %0d block rows, expected %0d", row, 2 * ROW_W);
+    read_stc_blocks({CASE_DIR, "/stc_blocks.hex"}, "tb_model", blocks);
 
     foreach (columns[r]) columns[r] = '0;
     for (int b = 0; b < 2; b++) begin

@@ -649,6 +649,21 @@ module tb_rx_model;
                         (ROW_W * (lane % 2) + column) % FM_SEG_W);
   endfunction
 
+  // Check one backward flip at the tail address of flip-map queue 14 while that queue pops
+  function automatic void check_tail_pop(acf_acceptance acceptance, string name, int occupancy,
+                                         bit merge);
+    queue_update_t expected[$];
+    acceptance.clear();
+    acceptance.occ[FM_QUEUE_BASE+14]  = occupancy;
+    acceptance.pop[FM_QUEUE_BASE+14]  = 1;
+    acceptance.tail[FM_QUEUE_BASE+14] = 60;
+    add_backward(acceptance, 0, 5, 14, 60);
+    check(acceptance.judge() == 0, $sformatf("%s: a lane deferred", name));
+    expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
+    expected.push_back(update(FM_QUEUE_BASE + 14, merge, 60, mask_of('{128})));
+    check_updates(acceptance, name, expected);
+  endfunction
+
   // Directed acceptance cases and the catch-up pair list
   task automatic test_accept();
     acf_acceptance acceptance;
@@ -788,30 +803,10 @@ module tb_rx_model;
     check_updates(acceptance, "flip-map port limit", expected);
 
     // The tail leaves in this cycle, so the group appends
-    acceptance.clear();
-    acceptance.occ[FM_QUEUE_BASE+14]  = 1;
-    acceptance.pop[FM_QUEUE_BASE+14]  = 1;
-    acceptance.tail[FM_QUEUE_BASE+14] = 60;
-    add_backward(acceptance, 0, 5, 14, 60);
-    deferred = acceptance.judge();
-    check(deferred == 0, "tail leaving: a lane deferred");
-    expected.delete();
-    expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
-    expected.push_back(update(FM_QUEUE_BASE + 14, 0, 60, mask_of('{128})));
-    check_updates(acceptance, "tail leaving", expected);
+    check_tail_pop(acceptance, "tail leaving", 1, 0);
 
     // Another entry stays, so the group merges into the tail
-    acceptance.clear();
-    acceptance.occ[FM_QUEUE_BASE+14]  = 2;
-    acceptance.pop[FM_QUEUE_BASE+14]  = 1;
-    acceptance.tail[FM_QUEUE_BASE+14] = 60;
-    add_backward(acceptance, 0, 5, 14, 60);
-    deferred = acceptance.judge();
-    check(deferred == 0, "tail staying: a lane deferred");
-    expected.delete();
-    expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
-    expected.push_back(update(FM_QUEUE_BASE + 14, 1, 60, mask_of('{128})));
-    check_updates(acceptance, "tail staying", expected);
+    check_tail_pop(acceptance, "tail staying", 2, 1);
 
     // A full queue still merges into its tail but takes no new entry
     acceptance.clear();

@@ -107,25 +107,10 @@ module tb_stc_encoder;
 
   // Queue the two galois staircase blocks, which start from B_(-1) zero
   function automatic void queue_galois_blocks();
-    int fd;
-    int row;
-    string line;
     block_t blocks[2];
     frame_info_t info;
     frame_words_t words;
-    fd = $fopen({CASE_DIR, "/stc_blocks.hex"}, "r");
-    if (fd == 0) $fatal(1, "tb_stc_encoder: cannot open %s/stc_blocks.hex", CASE_DIR);
-    row = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if (line.len() < 2 || line.substr(0, 1) == "//") continue;
-      if ($sscanf(line, "%h", blocks[row/ROW_W][row%ROW_W]) != 1)
-        $fatal(1, "tb_stc_encoder: bad line %s", line);
-      row++;
-    end
-    $fclose(fd);
-    if (row != 2 * ROW_W) $fatal(1, "tb_stc_encoder: %0d block rows, expected %0d", row, 2 * ROW_W);
+    read_stc_blocks({CASE_DIR, "/stc_blocks.hex"}, "tb_stc_encoder", blocks);
     for (int b = 0; b < 2; b++) begin
       for (int k = 0; k < WORDS_PER_FRAME; k++) begin
         info[k]  = {blocks[b][2*k+1][ROW_INFO_W-1:0], blocks[b][2*k][ROW_INFO_W-1:0]};

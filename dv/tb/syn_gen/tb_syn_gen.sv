@@ -237,23 +237,8 @@ module tb_syn_gen;
   endtask
 
   task automatic send_galois_run();
-    int fd;
-    int row;
-    string line;
     block_t blocks[2];
-    fd = $fopen({CASE_DIR, "/stc_blocks.hex"}, "r");
-    if (fd == 0) $fatal(1, "tb_syn_gen: cannot open %s/stc_blocks.hex", CASE_DIR);
-    row = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if (line.len() < 2 || line.substr(0, 1) == "//") continue;
-      if ($sscanf(line, "%h", blocks[row/ROW_W][row%ROW_W]) != 1)
-        $fatal(1, "tb_syn_gen: bad line %s", line);
-      row++;
-    end
-    $fclose(fd);
-    if (row != 2 * ROW_W) $fatal(1, "tb_syn_gen: %0d block rows, expected %0d", row, 2 * ROW_W);
+    read_stc_blocks({CASE_DIR, "/stc_blocks.hex"}, "tb_syn_gen", blocks);
     send_block(blocks[0], 1'b1, WORDS_PER_FRAME);
     send_block(blocks[1], 1'b0, WORDS_PER_FRAME);
   endtask

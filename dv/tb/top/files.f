@@ -1,5 +1,7 @@
 -f rtl/acf.f
 +incdir+dv/tb/top
+dv/model/acf_model_pkg.sv
+dv/model/acf_rx_model_pkg.sv
 dv/checkers/acf_client_tx_chk.sv
 dv/checkers/acf_client_rx_chk.sv
 dv/checkers/acf_ctl_chk.sv
@@ -31,8 +33,6 @@ dv/checkers/acf_rx_timing_chk.sv
 dv/tb/top/acf_top_binds.sv
 dv/checkers/acf_syn_queue_chk.sv
 dv/tb/dec_core/acf_syn_queue_bind.sv
-dv/model/acf_model_pkg.sv
-dv/model/acf_rx_model_pkg.sv
 dv/tb/top/acf_tb_if.sv
 dv/tb/top/acf_tb_pkg.sv
 dv/tb/top/acf_tb_rx_pkg.sv
