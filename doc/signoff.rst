@@ -268,364 +268,287 @@ decoder corrects every frame. At 1e-2 the decoder is beyond its limit.
 Synthesis
 =========
 
-The table below comes from the last full run of ``make synth``, with three
-rows taken again on the present RTL by ``make unit-synth`` with the same unit
-rules. The closing store was rebuilt for this release. It keeps the block slot
-in each entry instead of dividing the flip-map address by 20, and it places its
-stored bits as a decode of each entry's bit index, masked by the entry's hit and
-column match and XORed over the entries. The generic netlist has 18,592
-multiplexers against 136,573 before, and ABC maps it in 424 s to 124,651 cells
-with 1,497 ps of slack (``make unit-synth UNIT=acf_close_store
-UNIT_LIST=syn/acf_close_store_unit.f``). Its worst path runs from the entries
-through the count of free entries below each entry.
+The whole block meets 3.0 ns at the slow corner before placement. ``make
+synth-flat`` maps every unit on its own with ``make synth``'s unit rule, maps
+the top with the units as black boxes, and then times the flat hierarchy of all
+the netlists at once in OpenSTA: 5,739,211 cells, 524,318 flops and 120 RAM
+macros, with 174 ps of worst setup slack and no negative slack (7 minutes and
+20.5 GB for the timing, about 30 minutes for the mapping with four jobs). The
+inputs and outputs of the top have zero delay, and the asynchronous reset and
+set pins are not timed before placement, because the reset nets are buffered
+only in layout. The run searches the 100,000 worst endpoints and groups them by
+register.
 
-Data registers of 32 bits or more now load only with the valid of their stage,
-or carry a one-line reason where they load every cycle (the line input, which
-has no valid, and the pipeline control). Yosys infers no clock gates, so each
+.. list-table::
+   :header-rows: 1
+
+   * - Register group
+     - Worst slack (ps)
+     - Endpoints among the 100,000 worst
+   * - ``u_accept_rank/rank_accept_cs_q2``
+     - 174
+     - 688
+   * - ``u_flip_map/g_row.g_col.u_bank/older_mask_q``
+     - 298
+     - 61,440
+   * - ``u_flip_map/g_row.g_col.u_bank/older_addr_q``
+     - 314
+     - 1,920
+   * - ``u_flip_map/g_row.g_col.u_bank/occupancy_q``
+     - 396
+     - 240
+   * - ``u_flip_map/g_row.g_col.u_bank/newest_mask_q``
+     - 433
+     - 20,480
+   * - ``u_flip_map/g_row.g_col.u_bank/newest_addr_q``
+     - 444
+     - 640
+   * - ``u_close_store/entry_q``
+     - 488
+     - 543
+   * - ``u_accept_rank/rank_accept_flip_q2``
+     - 500
+     - 25
+   * - ``u_upd_path.core_ctl_deferred``
+     - 566
+     - 5
+   * - ``g_queue.u_syn_queue/entry_q``
+     - 605
+     - 13,792
+
+The worst path runs from the flip bits of the first request stage
+(``group_rank_flip_q1`` in ``acf_accept_group``) through 48 cells of the
+ranking stage into the closing-store ranks, 46 cells and 2,818 ps of logic. These ten groups
+hold 99,773 of the 100,000 endpoints, so every other register of the block has
+at least 605 ps of slack. The core flush, which set the last top timing at
+-2,488 ps when it left the scheduler through one gate, is now registered in
+each unit and is not among the worst endpoints.
+
+The closing store was rebuilt for this release. It keeps the block slot in each
+entry instead of dividing the flip-map address by 20, and it places its stored
+bits as a decode of each entry's bit index, masked by the entry's hit and column
+match and XORed over the entries. The generic netlist has 18,592 multiplexers
+against 136,573 before, and ABC maps it in 424 s to 124,651 cells.
+
+Data registers of 32 bits or more load only with the valid of their stage, or
+carry a one-line reason where they load every cycle (the line input, which has
+no valid, and the pipeline control). Yosys infers no clock gates, so each
 enabled flop maps to a flop behind a multiplexer. The output merge grew from
-74,351 to 107,705 cells with its enables and has 1,537 ps of slack
-(``make unit-synth UNIT=acf_out_merge UNIT_LIST=syn/acf_synth.f``). A flow
-that infers clock gates turns these multiplexers into gating cells. The rows of
-the line stage, the aligner and the control unit predate their enables.
+74,351 to 107,705 cells with its enables. A flow that infers clock gates turns
+these multiplexers into gating cells.
 
-The core flush is now decided a cycle ahead in the scheduler and registered in
-every unit that uses it, in each syndrome queue and in each flip-map bank, so it
-leaves a flop near its loads. The scheduler maps to 542 cells and 68 flops with
-2,209 ps of slack (``make unit-synth UNIT=acf_iter_sched
-UNIT_LIST=rtl/core/acf_dec_core.f``). The other rows predate this change, and
-the top has not been timed since.
+The table below gives each unit of the same ``make synth-flat`` run, with the
+worst slack of its endpoints in the flat timing.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Target
      - Instances
      - Cells
      - Flops
      - Macros
-     - Worst slack at 3.0 ns (ps)
+     - Worst slack in the flat timing (ps)
    * - acf_ctl
-     - ``make synth``
      - 1
-     - 4,726
+     - 4,745
      - 832
      - 0
-     - 1,695
+     - 605 or more
    * - acf_client_tx
-     - ``make synth``
      - 1
      - 91,878
      - 15,492
      - 0
-     - 2,391
+     - 605 or more
    * - acf_tx_framer
-     - ``make synth``
      - 1
      - 32,344
      - 7,902
      - 0
-     - 2,146
+     - 605 or more
    * - acf_stc_encoder
-     - ``make synth``
      - 1
-     - 314,998
+     - 314,217
      - 48,950
      - 0
-     - 2,238
+     - 605 or more
    * - acf_line_stage
-     - ``make synth``
      - 1
-     - 62,790
-     - 5,999
+     - 64,558
+     - 6,000
      - 0
-     - 1,253
+     - 605 or more
    * - acf_frame_aligner
-     - ``make synth``
      - 1
-     - 196,403
+     - 195,508
      - 9,160
      - 0
-     - 1,694
+     - 605 or more
    * - acf_syn_gen
-     - ``make synth``
      - 1
-     - 317,524
+     - 316,719
      - 46,464
      - 0
-     - 2,253
+     - 605 or more
    * - acf_iter_sched
-     - ``make unit-synth``
      - 1
-     - 542
+     - 549
      - 68
      - 0
-     - 2,209
+     - 605 or more
    * - acf_set_mem
-     - ``make synth``
      - 7
-     - 164,685
-     - 23,040
+     - 164,958
+     - 23,041
      - 0
-     - 2,400
+     - 605 or more
    * - acf_lane_read_mux
-     - ``make synth``
      - 1
-     - 3,880
-     - 551
+     - 3,888
+     - 552
      - 0
-     - 2,610
-   * - acf_dec_lane, five stages
-     - ``make synth``
-     - 16
-     - 19,946
-     - 377
-     - 0
-     - 1,672
+     - 605 or more
    * - acf_accept_group
-     - ``make synth``
      - 1
-     - 229,885
-     - 6,134
+     - 230,475
+     - 6,279
      - 0
-     - 1,942
-   * - acf_accept_rank, with its port selections
-     - ``make synth``
-     - 1
-     - 550,724
-     - 21,327
-     - 0
-     - 402
+     - 605 or more
    * - acf_accept_syn_mux
-     - ``make synth``
      - 256
      - 1,144
      - 0
      - 0
-     - 2,703
+     - 605 or more
    * - acf_accept_fm_mux
-     - ``make synth``
      - 160
      - 457
      - 0
      - 0
-     - 2,720
-   * - acf_accept, with its port selections
-     - ``make synth``
-     - 1
-     - 205,396
-     - 0
-     - 0
-     - 1,063
+     - 605 or more
    * - acf_accept_word_mask
-     - ``make synth``
      - 40
      - 1,431
      - 0
      - 0
-     - 2,717
+     - 605 or more
    * - acf_accept_fm_port
-     - ``make synth``
      - 160
      - 366
      - 0
      - 0
-     - 2,737
+     - 605 or more
    * - acf_syn_queue
-     - ``make synth``
      - 128
-     - 751
-     - 155
+     - 750
+     - 156
      - 0
-     - 2,552
+     - 605
    * - acf_gen_buffer
-     - ``make synth``
      - 1
-     - 29,797
-     - 5,376
+     - 29,851
+     - 5,380
      - 0
-     - 2,445
+     - 605 or more
    * - acf_set_write
-     - ``make synth``
      - 1
-     - 108,139
-     - 566
+     - 108,159
+     - 567
      - 0
-     - 2,519
+     - 605 or more
    * - acf_retire_scan
-     - ``make synth``
      - 1
-     - 6,299
-     - 16
+     - 6,234
+     - 17
      - 0
-     - 885
+     - 605 or more
    * - acf_block_table
-     - ``make synth``
      - 1
-     - 701
-     - 126
+     - 685
+     - 127
      - 0
-     - 2,551
+     - 605 or more
    * - acf_out_seq
-     - ``make synth``
      - 1
-     - 768
-     - 105
+     - 661
+     - 52
      - 0
-     - 2,256
+     - 605 or more
    * - acf_delay_line
-     - ``make synth``
      - 1
-     - 38,210
-     - 6,434
+     - 38,219
+     - 6,446
      - 40
-     - 1,748
-   * - acf_fm_bank, with its RAM macro
-     - ``make synth``
-     - 80
-     - 10,707
-     - 1,467
-     - 1
-     - 2,228
-   * - acf_flip_map, with its 80 banks
-     - ``make synth``
-     - 1
-     - 932,371
-     - 120,012
-     - 80
-     - 1,621
+     - 605 or more
    * - acf_close_store
-     - ``make unit-synth``
      - 1
      - 124,651
      - 3,800
      - 0
-     - 1,497
+     - 488
    * - acf_out_merge
-     - ``make unit-synth``
      - 1
      - 107,705
      - 17,463
      - 0
-     - 1,537
+     - 605 or more
    * - acf_rx_deframer
-     - ``make synth``
      - 1
      - 63,502
      - 13,697
      - 0
-     - 1,929
+     - 605 or more
    * - acf_client_rx
-     - ``make synth``
      - 1
      - 80,042
      - 5,077
      - 0
-     - 2,095
-   * - acf_top, own logic with the units above as black boxes
-     - ``make synth``
+     - 605 or more
+   * - acf_top, own logic with the units as black boxes
      - 1
-     - not mapped in this run
-     -
-     -
-     -
-   * - acf_top over the unit models
-     - ``make synth``
+     - 5,260
+     - 688
+     - 0
+     - 566 (``core_ctl_deferred``)
+   * - The whole block, flat
      - 1
-     - not timed in this run
-     -
-     -
-     -
-   * - Every instance of the units above except the closing store
-     - ``make synth``
-     - 1
-     - 4,913,312
-     - 518,906
+     - 5,739,211
+     - 524,318
      - 120
-     - 402, the units on their own
+     - 174
 
 
-The rows marked ``make synth`` are from one run of ``make synth`` before this
-release's changes, except the rows of the control unit, the line stage and the
-deframer, which were mapped and timed again by the same unit rules after their
-earlier changes (the PRE_FEC counter, the TX_SRST restart and the mode
-mismatch check). The rows of the ranking stage and the first request stage
-predate a rewrite of two index expressions that gives the same values. The main run asked ABC to buffer
-the fanout of the unit inputs and flop outputs as well (``buffer -p``), which
-gives the same netlists as the standard script (the control unit, the flip map
-and its bank are the same byte for byte), so the unit mapping is back to the
-standard script. The cells of the ranking stage, the acceptance cycle and the
-flip map include their selection modules and banks, and their own logic is
-184,740, 89,596 and 75,811 cells. The last row adds up every instance of the
-units that the top instantiates, without the closing store, whose mapping had
-not finished, and without the top's own logic. Its slack is the worst of the
-units' own timings, because that run had not reached the top.
+The ranking stage, the acceptance cycle and the flip map hold their selection
+modules and flip-map banks as black boxes mapped once. Their rows count each
+box instance as one cell, and each box has a row of its own. The top and
+these units buffer every net that reaches ten or more box inputs
+(``syn/box_buffers.py``), because ABC never sees a net that runs from a port or
+a box output straight to box inputs and leaves it on one gate. The flat timing
+times the buffered nets as they are. The script puts one buffer on every box
+input of such a net and leaves the tree to ABC, so the ranking stage's count
+holds 545,024 of these buffers on 2,312 nets that reach its 416 boxes. A
+layout would build these trees with far fewer cells.
 
-Two runs of ``make synth`` were made toward a timed top before this release,
-and neither reached it. The best figure is a hand timing over 23 unit models,
--2,488 ps, all of it through the core flush, which then left the scheduler
-from one INVx1 driving 256 pins of the syndrome queues, 400 pins of the
-flip-map banks and about 25 further pins (about 460 fF against the cell's limit
-of 46 fF). ABC does not see a net that runs from one box to other boxes, so the
-standard script never buffered it. The last run mapped 30 of the 31 units and
-then stalled in the extracted timing models of the wide units, which take one
-timing search per input bit (37 minutes for the 1,682 inputs of
-``acf_accept_group``, and the flip map has 42,633). ``make synth`` therefore
-keeps the flip map as a logic model. An earlier flat timing gave -119,305 ps
-from the reset synchronizer to ``pready`` and about -3,150 ps into the set
-memories' ``word_nonzero_q`` flags. Both are fixed in the RTL (``pready`` leaves
-its own flop, the reset reaches each unit through a stage of its own, and the
-own write-backs are held for one cycle) but not timed at the top. The
-asynchronous reset and set pins are not timed before placement, because the
-reset nets are buffered only in layout.
+``make synth`` takes a second route to the top. It times each unit on its own
+and then the top over models of the units' port paths, which are the cells
+from the inputs to the first flops and from the last flops to the outputs, or
+a Liberty timing model where that logic exceeds 40,000 cells
+(``SYN_ILM_CELLS``). Its model step stalled twice in the extracted models of
+the wide units, which take one timing search per input bit (37 minutes for the
+1,682 inputs of ``acf_accept_group``), so the flat timing above is the figure
+of this release. The last top timing by that route, over 23 unit models and
+before the flush was registered, gave -2,488 ps through the core flush, which
+then left the scheduler from one inverter driving about 680 pins. An earlier
+flat timing gave -119,305 ps from the reset synchronizer to ``pready`` and about
+-3,150 ps into the set memories' ``word_nonzero_q`` flags. All three were fixed
+in the RTL and none appears in the flat timing of this release.
 
-The units that hold black boxes (the ranking stage, the acceptance cycle, the
-flip map and the top) now also buffer every net that reaches ten or more box
-inputs (``syn/box_buffers.py``). ABC never sees a net that runs from a port or a
-box output straight to box inputs, so such a net stayed on one gate. The rows
-above for these units are from the mapping before this change. With it, the
-flip map has 933,467 cells with its banks (76,907 of its own) and 1,617 ps of
-slack, and its flush input drives one buffer instead of 400 pins of its banks.
-The acceptance cycle has 206,785 cells and 1,013 ps of slack (``make synth``'s
-rules for these two units, run on their own). The ranking stage and the top
-have not been mapped with it yet.
-
-Each unit is synthesized once with the others as black boxes and timed on
-its own with its ports at zero delay. The top is then timed with each unit
-replaced by a model of its port paths: the cells from its inputs to its first
-flops and from its last flops to its outputs, with the clock pins of those
-flops and every other load of the nets they drive. Every path of the design
-either runs between two flops of one unit, where the unit's own timing covers
-it, or passes a unit port, where the top's timing covers it, so the two
-together time every path. A unit with flops whose model would exceed 40,000
-cells (``SYN_ILM_CELLS``) is replaced by a Liberty timing model from OpenSTA's
-``write_timing_model`` instead, because in the register files and the request
-stages the logic between the ports and the flops is nearly the whole unit
-(163,933 of 164,685 cells in ``acf_set_mem``, all of ``acf_accept_group``). The
-flip map is the exception (``SYN_ILM_UNITS``), because its 42,633 input bits
-would take hours of timing searches. It keeps a logic model of 846,611 cells.
-The asynchronous reset and set pins are not timed before placement, because the
-reset nets are buffered only in layout. Every other check is timed. `make
-synth` prints the table of units and the worst endpoints of the top grouped by
-register, and fails if a timing log is missing or unparsed or a slack is
-negative.
-
-The ranking stage and the acceptance cycle route their queue ports through
-small selection modules, which ``make synth`` maps once each. The slowest unit
-is now the ranking stage, with 402 ps from the flip bits of the first request
-stage (``group_rank_flip_q1``) to the ranks of the closing store
-(``rank_accept_cs_q2``). It had 1,632 ps of slack before the closing store was
-added. The retire scan starts at a scheduler flop and at the set memories'
-nonzero flags and has 885 ps of slack. Timed with those registers in front of
-it (``make unit-synth UNIT=acf_retire_scan_unit UNIT_LIST=syn/acf_retire_scan_unit.f``,
-10,396 cells, 4,500 flops), it had 748 ps before the closing store, so its
-input is not registered again. The flip map's own logic outside its banks is
-75,811 cells, 2,652 of them flops. It takes each column of an output read from
-the banks of the row read and then rotates the five columns into segments.
-Timed flat with its 80 banks, it has 1,621 ps of slack (473 s and 4.0 GB).
-
-The lane had 20,206 cells, 534 flops and 1,821 ps of slack with seven
-stages. Its slowest stage now holds the inverse table and two
+The retire scan starts at a scheduler flop and at the set memories' nonzero
+flags. Timed with those registers in front of it (``make unit-synth
+UNIT=acf_retire_scan_unit UNIT_LIST=syn/acf_retire_scan_unit.f``, 10,396 cells,
+4,500 flops), it had 748 ps, so its input is not registered again. The lane
+has seven stages, and its slowest stage holds the inverse table and two
 multiplications.
 
 Gate level

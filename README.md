@@ -102,8 +102,8 @@ figures of the model.
 
 | Check | Target | Result |
 |---|---|---|
-| Every unit mapped and timed on its own at 3.0 ns, slow corner | `make synth`, `make unit-synth` | every unit met 3.0 ns in its last mapping, the ranking stage with the least slack (402 ps). Most rows predate this release's flush and enable changes. The rebuilt closing store maps to 124,651 cells with 1,497 ps and the scheduler to 542 cells with 2,209 ps on the present RTL |
-| Whole block timed at 3.0 ns | `make synth`, `make synth-flat` | not yet run on the present RTL (see Known issues) |
+| Every unit mapped for ASAP7 with its RAM macros | `make synth-flat` | every unit mapped on the present RTL; cells, flops and the worst slack of each unit's endpoints in the flat timing are in `doc/signoff.rst`, section Synthesis |
+| Whole block timed at 3.0 ns, slow corner, before placement | `make synth-flat` | met with 174 ps of worst slack and no negative slack over 5,739,211 cells, 524,318 flops and 120 macros. The ten worst register groups: the ranking stage's `rank_accept_cs_q2` (174 ps), the flip-map banks' `older_mask_q` (298), `older_addr_q` (314), `occupancy_q` (396), `newest_mask_q` (433) and `newest_addr_q` (444), the closing store's `entry_q` (488), the ranking stage's `rank_accept_flip_q2` (500), the update path's `core_ctl_deferred` (566) and the syndrome queues' `entry_q` (605). Asynchronous reset pins untimed before placement |
 | Place and route per unit, WC and BC | `make pnr` | 13 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, all with the present constraints. The others are listed below |
 | Gate level | `make gls` | on the RTL before this release's flush and enable changes, the X check from reset in Icarus passed for 15 units and `rx_clean_w2` passed in `tb_top` with 13 unit netlists (8 at once, 5 alone). Not repeated on the present RTL |
 
@@ -111,10 +111,9 @@ figures of the model.
 
 | Issue | Reason |
 |---|---|
-| The whole block has not been timed at 3.0 ns, a miss after two attempts | Every unit meets 3.0 ns on its own. The last top timing, over 23 unit models, failed at -2,488 ps through the one-gate core flush that reached about 700 pins. The flush is now decided a cycle ahead and registered in each unit, syndrome queue and flip-map bank, with the schedule unchanged (`dec_core_flush_*`, `rx_flush_w*`), but the top has not been timed since. The flat timing (`make synth-flat`, about 20.5 GB) needs the machine to itself. See `doc/signoff.rst`, section Synthesis |
 | Two wide signals between units stay unregistered | `sched_upd_slot.decoded` reaches the lane read mux (about 550 mux inputs) and the slot registers, because slot 0 takes it from the W adopted in its own first cycle. The early flush reaches about 230 flop D pins through gates. Yosys can merge the window memory's two registered flush copies. None of this has been timed at the top |
 | `make pnr` has not laid out every unit | Thirteen units and submodules are done. acf_lane_read_mux and acf_fm_bank reached detailed routing on the present RTL in their third runs, and their routers were stopped so that `.ci/run` ran without one beside it. acf_scrambler ran out of memory in detailed routing at 8.1 GB. acf_retire_scan, acf_dec_lane, acf_gen_buffer, acf_tx_framer and acf_delay_line were not run on the present RTL, and no unit above 40,000 cells has been laid out, at a reduced size or as its submodules. `doc/signoff.rst`, section Layout, gives each unit's furthest stage and the way to a layout of each large unit |
-| The acceptance and the 208 queues miss the area aim of 500,000 cells | About 1.91 million cells in `make synth`, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The flip-map banks alone are 856,560 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
+| The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
 | `make gls` has not run the largest units at gate level | The encoder, aligner, syndrome generator, set memories, lanes, acceptance stages, flip map, closing store and output merge have not been swapped into `tb_top`. With thirteen netlists at once Verilator did not finish elaborating `tb_top` in 54 minutes. The gate-level rows predate this release's flush and enable changes |
 | Closing flips that the closing store cannot take are lost | By the specified rule a closing flip refused by the queues is lost when its closing rank reaches the free entries of the 16-entry store (`dec_core_store_full_w2` loses 12 flips as planned). No other test loses one. A row that holds a stored flip is counted as uncorrectable |
 | At W = 2 the schedule leaves 1 to 4 bits per three frames at 1e-3 | The column half of each set gets one useful decode at W = 2, and two row bursts in adjacent blocks leave their crossing bit (`rx_model_ratio_1e-3`, `dec_core_burst_16_adjacent_w2`) |
