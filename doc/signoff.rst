@@ -272,7 +272,8 @@ The whole block meets 3.0 ns at the slow corner before placement. ``make
 synth-flat`` maps every unit on its own with ``make synth``'s unit rule, maps
 the top with the units as black boxes, and then times the flat hierarchy of all
 the netlists at once in OpenSTA: 5,739,211 cells, 524,318 flops and 120 RAM
-macros, with 174 ps of worst setup slack and no negative slack (7 minutes and
+macros, with 174 ps of worst setup slack and no negative slack, on the RTL of
+commit f1472ea (7 minutes and
 20.5 GB for the timing, about 30 minutes for the mapping with four jobs). The
 inputs and outputs of the top have zero delay, and the asynchronous reset and
 set pins are not timed before placement, because the reset nets are buffered

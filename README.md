@@ -103,7 +103,7 @@ figures of the model.
 | Check | Target | Result |
 |---|---|---|
 | Every unit mapped for ASAP7 with its RAM macros | `make synth-flat` | every unit mapped on the present RTL; cells, flops and the worst slack of each unit's endpoints in the flat timing are in `doc/signoff.rst`, section Synthesis |
-| Whole block timed at 3.0 ns, slow corner, before placement | `make synth-flat` | met with 174 ps of worst slack and no negative slack over 5,739,211 cells, 524,318 flops and 120 macros. The ten worst register groups: the ranking stage's `rank_accept_cs_q2` (174 ps), the flip-map banks' `older_mask_q` (298), `older_addr_q` (314), `occupancy_q` (396), `newest_mask_q` (433) and `newest_addr_q` (444), the closing store's `entry_q` (488), the ranking stage's `rank_accept_flip_q2` (500), the update path's `core_ctl_deferred` (566) and the syndrome queues' `entry_q` (605). Asynchronous reset pins untimed before placement |
+| Whole block timed at 3.0 ns, slow corner, before placement | `make synth-flat` | met on the RTL of commit f1472ea with 174 ps of worst slack and no negative slack over 5,739,211 cells, 524,318 flops and 120 macros. The ten worst register groups: the ranking stage's `rank_accept_cs_q2` (174 ps), the flip-map banks' `older_mask_q` (298), `older_addr_q` (314), `occupancy_q` (396), `newest_mask_q` (433) and `newest_addr_q` (444), the closing store's `entry_q` (488), the ranking stage's `rank_accept_flip_q2` (500), the update path's `core_ctl_deferred` (566) and the syndrome queues' `entry_q` (605). Asynchronous reset pins untimed before placement |
 | Place and route per unit, WC and BC | `make pnr` | 13 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, all with the present constraints. The others are listed below |
 | Gate level | `make gls` | on the RTL before this release's flush and enable changes, the X check from reset in Icarus passed for 15 units and `rx_clean_w2` passed in `tb_top` with 13 unit netlists (8 at once, 5 alone). Not repeated on the present RTL |
 
