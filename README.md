@@ -48,7 +48,7 @@ overall parity bit.
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | Ports, frame and code format, scrambler, channelization, registers, counter latencies, resets |
+| `doc/interface.rst` | Ports with their reset values, frame and code format, scrambler, channelization, registers and fields, counter, PRE_FEC and interrupt latencies, requests that meet, resets |
 | `doc/architecture.rst` | Microarchitecture, including the exact decoding schedule |
 | `doc/design_review.rst` | Faults found in the plan, their fixes and the tests that cover them |
 | `doc/signoff.rst` | Synthesis, layout and gate-level results per unit, and the decoding figures of the model |
@@ -67,7 +67,7 @@ some lines differently), GNU make, ccache and Python 3 with galois and NumPy.
 |---|---|
 | `make test` | Builds every testbench with coverage and runs `dv/tests/tests.txt` on fixed seeds, with assertions on and random initial state (`TESTS=regex` runs part of it) |
 | `make coverage` | Merges the coverage of the last `make test`, checks 90% of the RTL's lines and branches with the exclusions of `dv/coverage/exclusions.txt`, and fails on a cover property or bin that no test hit |
-| `make formal` | SymbiYosys proofs of the queues, FIFOs, flip-map bank and the acceptance at small sizes (`dv/formal/README.md`) |
+| `make formal` | SymbiYosys proofs of the queues, FIFOs, flip-map bank and the acceptance at small sizes, on package copies that `dv/formal/small_pkg.py` writes into the build folder before the proofs (`dv/formal/README.md`) |
 | `make lint` | Verilator `-Wall`, slang, and the Verible layout of every file of `rtl/` (`make format` applies it) |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Applies the one-line faults of `dv/mutants/table.tsv` to copies and runs each against its test |
@@ -127,4 +127,5 @@ figures of the model.
 | `rx_random_resets` with seed 1017 hits its watchdog | Found in a run of 20 extra seeds outside the test list. Its final settle of 76 frames exceeds the watchdog of 10 frames a step plus 100. The fixed seeds pass |
 | A receive boundary in the cycle of an epoch start is not reached by a test | The boundary moves 18 cycles a catch-up frame against the epochs, so it meets an epoch start only after 92 catch-up frames. `rx_bound_w` loads W two cycles before and after an epoch start |
 | The flush sweep over every epoch phase has not been run | `dec_core_flush_sweep_*` in `make regress` (24 tests, about 5 hours of CPU) places both flush kinds in all 320 phases at W = 2 and 6. Only the sweeps over every slot cycle (`dec_core_flush_cycles_*`) have run, and they passed |
+| The PRE_FEC latency and the new rows of requests that meet are not checked to the cycle | The interface specification gives PRE_FEC at B(f) + 1 and the outcome of each pair of requests that can meet, read from the RTL. `rx_bound_pre_fec` reads PRE_FEC only before and within the frame after a run, and the new rows have no test of their own |
 | `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 7,012 s of CPU on 8 cores against 9,114 s then, so it should fit the two-hour limit, but it has not been run |
