@@ -25,6 +25,7 @@ rtl/ctl/acf_irq.sv
 rtl/ctl/acf_rx_mon.sv
 rtl/ctl/acf_ctl.sv
 rtl/tx/acf_chan_fifo.sv
+rtl/tx/acf_slot_select.sv
 rtl/tx/acf_tx_gearbox.sv
 rtl/tx/acf_client_tx.sv
 rtl/tx/acf_gcc_tx_buffer.sv

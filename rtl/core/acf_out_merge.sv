@@ -4,7 +4,9 @@ module acf_out_merge
   import acf_pkg::*;
   import acf_core_pkg::*;
   import acf_window_mem_pkg::*;
-(
+#(
+    parameter int unsigned SEGMENTS = FM_SEGMENTS
+) (
     input logic clk,
     input logic rst_n,
     input logic merge_flush,
@@ -13,11 +15,11 @@ module acf_out_merge
     input out_read_t merge_read,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ctl_window_fec_bypass,
-    input logic [DL_ENTRY_W-1:0] delay_read_data,
-    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0] map_tag_q1,
-    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
-    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word,
-    input logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1,
+    input logic [2*SEGMENTS*FM_SEG_W-1:0] delay_read_data,
+    input logic [PAIR_SLOTS-1:0][SEGMENTS-1:0] map_tag_q1,
+    input logic [PAIR_SLOTS-1:0][SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
+    input logic [PAIR_SLOTS-1:0][SEGMENTS-1:0][FM_SEG_W-1:0] map_ram_word,
+    input logic [PAIR_SLOTS-1:0][SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1,
     output logic [SET_SEL_W-1:0] merge_table_slot,
     input block_info_t table_read_info,
     output rx_word_t window_deframer_word,
@@ -30,7 +32,15 @@ module acf_out_merge
 );
 
   localparam int unsigned STAGES = WIN_OUT_LAT - 1;
-  localparam int unsigned CHUNKS_PER_PAIR = LINE_W / POP_CHUNK_W;
+  localparam int unsigned WIDTH = SEGMENTS * FM_SEG_W;
+  localparam int unsigned CHUNKS_PER_PAIR = WIDTH / POP_CHUNK_W;
+  localparam int unsigned CHUNKS = PAIR_SLOTS * CHUNKS_PER_PAIR;
+  localparam int unsigned GROUPS = CHUNKS / POP_GROUP;
+
+  // Fewer segments are only for a layout at reduced size
+  if (SEGMENTS < 1 || SEGMENTS > FM_SEGMENTS) begin : g_segments_check
+    $error("acf_out_merge corrects 1 to %0d segments of a row pair", FM_SEGMENTS);
+  end
 
   typedef struct packed {
     logic                  valid;
@@ -42,9 +52,9 @@ module acf_out_merge
     logic [WORD_IDX_W-1:0] pair;
   } meta_t;
 
-  typedef logic [PAIR_SLOTS-1:0][LINE_W-1:0] pair_data_t;
-  typedef logic [POP_CHUNKS-1:0][POP_CHUNK_COUNT_W-1:0] chunk_count_t;
-  typedef logic [POP_GROUPS-1:0][POP_GROUP_COUNT_W-1:0] group_count_t;
+  typedef logic [PAIR_SLOTS-1:0][WIDTH-1:0] pair_data_t;
+  typedef logic [CHUNKS-1:0][POP_CHUNK_COUNT_W-1:0] chunk_count_t;
+  typedef logic [GROUPS-1:0][POP_GROUP_COUNT_W-1:0] group_count_t;
 
   // Count the ones of a popcount chunk
   function automatic logic [POP_CHUNK_COUNT_W-1:0] chunk_ones(input logic [POP_CHUNK_W-1:0] bits);
@@ -57,7 +67,7 @@ module acf_out_merge
   meta_t [STAGES:1] meta_q;
   logic bypass_frame_q;
   logic started_q;
-  logic [LINE_W-1:0] odd_hold_q;
+  logic [WIDTH-1:0] odd_hold_q;
   pair_data_t raw;
   pair_data_t flips;
   pair_data_t raw_q2;
@@ -109,10 +119,10 @@ module acf_out_merge
 
   // Take raw row pairs from the entry just read or from the odd half kept
   always_comb begin
-    raw[0] = meta_q[1].pair[0] ? odd_hold_q : delay_read_data[LINE_W-1:0];
-    raw[1] = meta_q[1].pair[0] ? delay_read_data[LINE_W-1:0] : delay_read_data[DL_ENTRY_W-1:LINE_W];
+    raw[0] = meta_q[1].pair[0] ? odd_hold_q : delay_read_data[0+:WIDTH];
+    raw[1] = meta_q[1].pair[0] ? delay_read_data[0+:WIDTH] : delay_read_data[WIDTH+:WIDTH];
     for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
-      for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
+      for (int segment = 0; segment < SEGMENTS; segment++) begin
         flips[slot][segment*FM_SEG_W+:FM_SEG_W] =
             (map_tag_q1[slot][segment] ? map_ram_word[slot][segment] : '0)
             ^ (map_forward_q1[slot][segment] ^ store_flips_q1[slot][segment]);
@@ -122,7 +132,7 @@ module acf_out_merge
 
   always_ff @(posedge clk) begin
     if (meta_q[1].valid && meta_q[1].dl_read) begin
-      odd_hold_q <= delay_read_data[DL_ENTRY_W-1:LINE_W];
+      odd_hold_q <= delay_read_data[WIDTH+:WIDTH];
     end
     if (meta_q[1].valid) begin
       raw_q2   <= raw;
@@ -162,7 +172,7 @@ module acf_out_merge
   always_ff @(posedge clk) begin
     if (meta_q[3].valid) begin
       data_q4 <= data_q3;
-      for (int group = 0; group < POP_GROUPS; group++) begin
+      for (int group = 0; group < GROUPS; group++) begin
         logic [POP_GROUP_COUNT_W-1:0] ones_sum;
         logic [POP_GROUP_COUNT_W-1:0] zeros_sum;
         ones_sum  = '0;
@@ -182,7 +192,7 @@ module acf_out_merge
     logic [CORR_COUNT_W-1:0] zeros_sum;
     ones_sum  = '0;
     zeros_sum = '0;
-    for (int group = 0; group < POP_GROUPS; group++) begin
+    for (int group = 0; group < GROUPS; group++) begin
       ones_sum  = ones_sum + CORR_COUNT_W'(ones_group_q4[group]);
       zeros_sum = zeros_sum + CORR_COUNT_W'(zeros_group_q4[group]);
     end

@@ -2,12 +2,14 @@
 
 module acf_line_stage
   import acf_pkg::*;
-(
+#(
+    parameter int unsigned WIDTH = LINE_W
+) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        tx_srst,
     input  line_word_t                  encoder_line_word,
-    input  logic       [    LINE_W-1:0] rx_line_data,
+    input  logic       [     WIDTH-1:0] rx_line_data,
     input  logic                        ctl_line_prbs_gen_en,
     input  logic                        ctl_line_prbs_chk_en,
     input  logic                        ctl_line_loopback,
@@ -17,30 +19,35 @@ module acf_line_stage
     input  logic       [  CW_POS_W-1:0] ctl_line_burst_pos,
     input  logic       [  CW_POS_W-1:0] ctl_line_burst_len,
     input  logic       [WORD_IDX_W-1:0] ctl_line_burst_word,
-    output logic       [    LINE_W-1:0] tx_line_data,
-    output logic       [    LINE_W-1:0] line_align_data,
+    output logic       [     WIDTH-1:0] tx_line_data,
+    output logic       [     WIDTH-1:0] line_align_data,
     output logic       [LINE_CNT_W-1:0] line_ctl_prbs_err
 );
 
   localparam int unsigned ERR_HITS = 14;
   localparam int unsigned ERR_POS_W = 20;  // offset plus 13 gaps of 65,535, no wrap
   localparam int unsigned POP_CHUNK = 64;
-  localparam int unsigned POP_CHUNKS = LINE_W / POP_CHUNK;
+  localparam int unsigned POP_CHUNKS = WIDTH / POP_CHUNK;
   localparam int unsigned POP_CHUNK_CNT_W = $clog2(POP_CHUNK + 1);
 
-  typedef logic [LFSR_W-1:0] lfsr_mask_t;
-  typedef lfsr_mask_t [LINE_W-1:0] word_masks_t;
+  // Narrower words are only for a layout at reduced size
+  if (WIDTH % POP_CHUNK != 0 || WIDTH > LINE_W) begin : g_width_check
+    $error("acf_line_stage takes a multiple of %0d bits up to %0d", POP_CHUNK, LINE_W);
+  end
 
-  // Build the masks of a 1,280-bit step of x^31 + x^28 + 1
+  typedef logic [LFSR_W-1:0] lfsr_mask_t;
+  typedef lfsr_mask_t [WIDTH-1:0] word_masks_t;
+
+  // Build the masks of a one-word step of x^31 + x^28 + 1
   // Bit j of the word is the XOR of the state bits in mask j, where state bit
   // i holds sequence bit n - 1 - i.
   function automatic word_masks_t prbs_out_masks();
-    lfsr_mask_t seq[LINE_W + LFSR_W];
+    lfsr_mask_t seq[WIDTH + LFSR_W];
     word_masks_t masks;
     for (int i = 0; i < LFSR_W; i++) begin
       seq[i] = lfsr_mask_t'(1) << (LFSR_W - 1 - i);
     end
-    for (int n = 0; n < LINE_W; n++) begin
+    for (int n = 0; n < WIDTH; n++) begin
       seq[n+LFSR_W] = seq[n+LFSR_W-LFSR_TAP] ^ seq[n];
       masks[n] = seq[n+LFSR_W];
     end
@@ -53,15 +60,15 @@ module acf_line_stage
   function automatic lfsr_mask_t prbs_next_state(input lfsr_mask_t state);
     lfsr_mask_t next;
     for (int i = 0; i < LFSR_W; i++) begin
-      next[i] = ^(state & PRBS_MASKS[LINE_W-1-i]);
+      next[i] = ^(state & PRBS_MASKS[WIDTH-1-i]);
     end
     return next;
   endfunction
 
   // Expand a state into one word of sequence
-  function automatic logic [LINE_W-1:0] prbs_word(input lfsr_mask_t state);
-    logic [LINE_W-1:0] word;
-    for (int j = 0; j < LINE_W; j++) begin
+  function automatic logic [WIDTH-1:0] prbs_word(input lfsr_mask_t state);
+    logic [WIDTH-1:0] word;
+    for (int j = 0; j < WIDTH; j++) begin
       word[j] = ^(state & PRBS_MASKS[j]);
     end
     return word;
@@ -99,17 +106,17 @@ module acf_line_stage
   logic [         LFSR_W-1:0] prbs_state;
 
   logic                       tx_valid_q1;
-  logic [         LINE_W-1:0] tx_data_q1;
+  logic [          WIDTH-1:0] tx_data_q1;
   logic [       ERR_HITS-1:0] err_hit_q1;
   logic [       CW_POS_W-1:0] err_pos_q1        [  ERR_HITS];
   logic                       burst_hit_q1;
   logic [       CW_POS_W-1:0] burst_start_q1;
   logic [         CW_POS_W:0] burst_end_q1;
-  logic [         LINE_W-1:0] err_mask;
+  logic [          WIDTH-1:0] err_mask;
 
-  logic [         LINE_W-1:0] rx_data_q1;
+  logic [          WIDTH-1:0] rx_data_q1;
   logic [         LFSR_W-1:0] rx_history_q1;
-  logic [         LINE_W-1:0] prbs_miss_q2;
+  logic [          WIDTH-1:0] prbs_miss_q2;
   logic [POP_CHUNK_CNT_W-1:0] prbs_chunk_q3     [POP_CHUNKS];
   logic                       prbs_chk_en_q1;
   logic                       prbs_chk_en_q2;
@@ -177,12 +184,12 @@ module acf_line_stage
 
   // Place the error bits of this word
   always_comb begin
-    err_next_offset = eff_offset - ERR_POS_W'(LINE_W);
+    err_next_offset = eff_offset - ERR_POS_W'(WIDTH);
     for (int i = ERR_HITS - 1; i >= 0; i--) begin
       err_hit_pos[i] = eff_offset + gap_multiple[i];
-      err_hit[i] = err_hit_pos[i] < ERR_POS_W'(LINE_W);
+      err_hit[i] = err_hit_pos[i] < ERR_POS_W'(WIDTH);
       if (!err_hit[i]) begin
-        err_next_offset = err_hit_pos[i] - ERR_POS_W'(LINE_W);
+        err_next_offset = err_hit_pos[i] - ERR_POS_W'(WIDTH);
       end
     end
   end
@@ -225,7 +232,7 @@ module acf_line_stage
 
   always_ff @(posedge clk) begin
     if (encoder_line_word.valid) begin
-      tx_data_q1 <= eff_prbs_gen_en ? prbs_word(eff_prbs_state) : encoder_line_word.data;
+      tx_data_q1 <= eff_prbs_gen_en ? prbs_word(eff_prbs_state) : encoder_line_word.data[WIDTH-1:0];
       for (int i = 0; i < ERR_HITS; i++) begin
         err_pos_q1[i] <= err_hit_pos[i][CW_POS_W-1:0];
       end
@@ -236,15 +243,15 @@ module acf_line_stage
 
   // Build the error mask
   always_comb begin
-    logic [LINE_W-1:0] burst_from_start;
-    logic [LINE_W-1:0] burst_before_end;
-    burst_from_start = {LINE_W{1'b1}} << burst_start_q1;
-    burst_before_end = (burst_end_q1 >= (CW_POS_W + 1)'(LINE_W)) ? {LINE_W{1'b1}} :
-        ~({LINE_W{1'b1}} << burst_end_q1);
+    logic [WIDTH-1:0] burst_from_start;
+    logic [WIDTH-1:0] burst_before_end;
+    burst_from_start = {WIDTH{1'b1}} << burst_start_q1;
+    burst_before_end = (burst_end_q1 >= (CW_POS_W + 1)'(WIDTH)) ? {WIDTH{1'b1}} :
+        ~({WIDTH{1'b1}} << burst_end_q1);
     err_mask = burst_hit_q1 ? (burst_from_start & burst_before_end) : '0;
     for (int i = 0; i < ERR_HITS; i++) begin
       if (err_hit_q1[i]) begin
-        err_mask = err_mask | (LINE_W'(1) << err_pos_q1[i]);
+        err_mask = err_mask | (WIDTH'(1) << err_pos_q1[i]);
       end
     end
   end
@@ -257,9 +264,9 @@ module acf_line_stage
   assign line_align_data = rx_data_q1;
 
   // Drive the line
-  logic [LINE_W-1:0] tx_line_q;
-  logic              tx_line_load;
-  logic              tx_line_loaded_q;
+  logic [WIDTH-1:0] tx_line_q;
+  logic             tx_line_load;
+  logic             tx_line_loaded_q;
 
   assign tx_line_load = cfg_loopback || (tx_valid_q1 && !tx_srst);
 
@@ -286,21 +293,21 @@ module acf_line_stage
 
   // Blank the word still in the output register when TX_SRST starts, so
   // the line is zero from the first cycle of the reset
-  assign tx_line_data = tx_line_q & {LINE_W{~tx_srst | cfg_loopback}};
+  assign tx_line_data = tx_line_q & {WIDTH{~tx_srst | cfg_loopback}};
 
   // Keep the tail of each word while the checker runs
   always_ff @(posedge clk) begin
     if (ctl_line_prbs_chk_en) begin
-      rx_history_q1 <= rx_data_q1[LINE_W-1-:LFSR_W];
+      rx_history_q1 <= rx_data_q1[WIDTH-1-:LFSR_W];
     end
   end
 
   // Predict each received bit from the 28th and 31st before it
   always_ff @(posedge clk) begin
-    logic [LINE_W+LFSR_W-1:0] history;
+    logic [WIDTH+LFSR_W-1:0] history;
     history = {rx_data_q1, rx_history_q1};
     if (prbs_chk_en_q1) begin
-      for (int j = 0; j < LINE_W; j++) begin
+      for (int j = 0; j < WIDTH; j++) begin
         prbs_miss_q2[j] <= history[j+LFSR_W] ^ history[j+LFSR_W-LFSR_TAP] ^ history[j];
       end
     end

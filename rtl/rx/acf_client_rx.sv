@@ -2,7 +2,9 @@
 
 module acf_client_rx
   import acf_pkg::*;
-(
+#(
+    parameter int unsigned IN_WORDS = 2
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      rx_srst,
@@ -22,7 +24,9 @@ module acf_client_rx
   logic [  CHAN_W-1:0] gearbox_dest;
   logic                gearbox_user;
 
-  acf_rx_gearbox u_gearbox (
+  acf_rx_gearbox #(
+      .IN_WORDS(IN_WORDS)
+  ) u_gearbox (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .rx_srst                  (rx_srst),

@@ -3,7 +3,9 @@
 module acf_frame_aligner
   import acf_pkg::*;
   import acf_frame_aligner_pkg::*;
-(
+#(
+    parameter int unsigned OFFSETS = LINE_W
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           rx_srst,
@@ -17,6 +19,8 @@ module acf_frame_aligner
     output logic                           align_ctl_in_frame,
     output logic                           align_ctl_lof_event
 );
+
+  localparam int unsigned SHIFT_W = $clog2(OFFSETS);
 
   // Keep the last two line words. The line has no gaps, so they load every cycle.
   logic [LINE_W-1:0] newer_q1;
@@ -48,7 +52,9 @@ module acf_frame_aligner
   logic          [OFFSET_W-1:0] search_fsm_offset_q4;
   chunk_errors_t                search_fsm_errors_q4;
 
-  acf_marker_search u_search (
+  acf_marker_search #(
+      .OFFSETS(OFFSETS)
+  ) u_search (
       .clk                 (clk),
       .rst_n               (rst_n),
       .rx_srst             (rx_srst),
@@ -70,7 +76,7 @@ module acf_frame_aligner
   chunk_errors_t                shift_fsm_errors_q2;
 
   assign window_q1 = {newer_q1, older_q1};
-  assign pair_q1   = window_q1[{1'b0, fsm_shift_offset}+:LINE_W];
+  assign pair_q1   = window_q1[{1'b0, fsm_shift_offset[SHIFT_W-1:0]}+:LINE_W];
 
   always_ff @(posedge clk) begin
     if (fsm_shift_track) begin

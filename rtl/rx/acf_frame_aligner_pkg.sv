@@ -6,7 +6,6 @@ package acf_frame_aligner_pkg;
 
   // Offsets and search window
   localparam int unsigned OFFSET_W = $clog2(LINE_W);
-  localparam int unsigned OFFSETS = LINE_W;
   localparam int unsigned WINDOW_W = LINE_W + OH_MARKER_W - 1;
 
   // Marker distance

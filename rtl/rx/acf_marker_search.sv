@@ -3,7 +3,9 @@
 module acf_marker_search
   import acf_pkg::*;
   import acf_frame_aligner_pkg::*;
-(
+#(
+    parameter int unsigned OFFSETS = LINE_W
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            rx_srst,
@@ -16,10 +18,16 @@ module acf_marker_search
     output chunk_errors_t                   search_fsm_errors_q4
 );
 
-  localparam int unsigned LEAVES = 1 << OFFSET_W;
+  localparam int unsigned INDEX_W = $clog2(OFFSETS);
+  localparam int unsigned LEAVES = 1 << INDEX_W;
 
   if (MARKER_CHUNKS != 16 || MARKER_CHUNK_W != 2 * NIBBLE_W) begin : g_shape_check
     $error("acf_marker_search expects a marker of sixteen 8-bit chunks");
+  end
+
+  // Fewer offsets are only for a layout at reduced size
+  if (OFFSETS < 2 || OFFSETS > LINE_W) begin : g_offsets_check
+    $error("acf_marker_search searches 2 to %0d offsets", LINE_W);
   end
 
   logic [WINDOW_W-1:0] window_q1;
@@ -91,34 +99,34 @@ module acf_marker_search
   end
 
   // Find the lowest candidate with a binary tree
-  for (genvar level = 0; level <= OFFSET_W; level++) begin : g_level
+  for (genvar level = 0; level <= INDEX_W; level++) begin : g_level
     localparam int unsigned NODES = LEAVES >> level;
     logic [NODES-1:0] found;
     if (level == 0) begin : g_leaf
       assign found = {{(LEAVES - OFFSETS) {1'b0}}, candidate_q2};
     end else begin : g_node
-      logic [NODES-1:0][OFFSET_W-1:0] index;
+      logic [NODES-1:0][INDEX_W-1:0] index;
       for (genvar node = 0; node < NODES; node++) begin : g_pair
         logic low_found;
         assign low_found   = g_level[level-1].found[2*node];
         assign found[node] = low_found | g_level[level-1].found[2*node+1];
         if (level == 1) begin : g_first
-          assign index[node] = low_found ? OFFSET_W'(0) : OFFSET_W'(1);
+          assign index[node] = low_found ? INDEX_W'(0) : INDEX_W'(1);
         end else begin : g_upper
           assign index[node] = low_found ? g_level[level-1].g_node.index[2*node]
-              : g_level[level-1].g_node.index[2*node+1] | OFFSET_W'(1 << (level - 1));
+              : g_level[level-1].g_node.index[2*node+1] | INDEX_W'(1 << (level - 1));
         end
       end
     end
   end
 
-  logic [OFFSET_W-1:0] offset_q3;
-  logic [  LINE_W-1:0] older_q3;
+  logic [INDEX_W-1:0] offset_q3;
+  logic [ LINE_W-1:0] older_q3;
 
   always_ff @(posedge clk) begin
     if (valid_q2) begin
-      found_q3  <= g_level[OFFSET_W].found[0];
-      offset_q3 <= g_level[OFFSET_W].g_node.index[0];
+      found_q3  <= g_level[INDEX_W].found[0];
+      offset_q3 <= g_level[INDEX_W].g_node.index[0];
       older_q3  <= older_q2;
     end
   end

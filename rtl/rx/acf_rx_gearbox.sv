@@ -2,7 +2,9 @@
 
 module acf_rx_gearbox
   import acf_pkg::*;
-(
+#(
+    parameter int unsigned IN_WORDS = 2
+) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    rx_srst,
@@ -16,7 +18,6 @@ module acf_rx_gearbox
 );
 
   // Frame geometry
-  localparam int unsigned IN_WORDS = 2;
   localparam int unsigned FIRST_SLOT_WORD = OH_BITS / INFO_W;
   localparam int unsigned FIRST_SLOT_SKIP = OH_BITS - FIRST_SLOT_WORD * INFO_W;
   localparam int unsigned FIRST_SLOT_BITS = INFO_W - FIRST_SLOT_SKIP;
@@ -42,7 +43,6 @@ module acf_rx_gearbox
   logic     [  IN_WORDS-1:0][ INFO_W-1:0] in_payload;
   logic                                   restart;
   logic                                   chan_sample;
-  logic     [    PAIR_W-1:0]              second_placed;
   logic     [    PAIR_W-1:0]              pair_payload;
   logic     [    HAVE_W-1:0]              have;
   logic     [   TOTAL_W-1:0]              first_total;
@@ -62,8 +62,16 @@ module acf_rx_gearbox
   logic     [  IN_WORDS-1:0]              unused_sof;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // One row pair a cycle is only for a layout at reduced size
+  if (IN_WORDS < 1 || IN_WORDS > 2) begin : g_words_check
+    $error("acf_rx_gearbox takes one or two row pairs a cycle");
+  end
+
   assign in_info[0] = deframer_client_info;
-  assign in_info[1] = deframer_client_next_info;
+
+  if (IN_WORDS > 1) begin : g_next
+    assign in_info[1] = deframer_client_next_info;
+  end
 
   // Classify each row pair of the cycle
   always_comb begin
@@ -91,24 +99,32 @@ module acf_rx_gearbox
   assign chan_sample = |in_first;
   assign any_payload = |(in_first | in_full);
 
-  // Place the second payload behind the first
-  always_comb begin
-    if (in_full[0]) begin
-      second_placed = PAIR_W'(in_payload[1]) << INFO_W;
-    end else if (in_first[0]) begin
-      second_placed = PAIR_W'(in_payload[1]) << FIRST_SLOT_BITS;
-    end else begin
-      second_placed = PAIR_W'(in_payload[1]);
-    end
-  end
-
-  assign pair_payload = PAIR_W'(in_payload[0]) | second_placed;
-
   // Count the bits held and the slots done
   assign have = restart ? '0 : have_q;
   assign slot = restart ? '0 : slot_q;
   assign first_total = TOTAL_W'(have) + in_bits[0];
-  assign total_bits = first_total + in_bits[1];
+
+  // Place the second payload behind the first
+  if (IN_WORDS > 1) begin : g_second
+    logic [PAIR_W-1:0] second_placed;
+
+    always_comb begin
+      if (in_full[0]) begin
+        second_placed = PAIR_W'(in_payload[1]) << INFO_W;
+      end else if (in_first[0]) begin
+        second_placed = PAIR_W'(in_payload[1]) << FIRST_SLOT_BITS;
+      end else begin
+        second_placed = PAIR_W'(in_payload[1]);
+      end
+    end
+
+    assign pair_payload = PAIR_W'(in_payload[0]) | second_placed;
+    assign total_bits   = first_total + in_bits[1];
+  end else begin : g_single
+    assign pair_payload = in_payload[0];
+    assign total_bits   = first_total;
+  end
+
   assign slot_done = total_bits >= SLOT_BITS;
   assign done_in_first = first_total >= SLOT_BITS;
 
@@ -171,7 +187,7 @@ module acf_rx_gearbox
     end
     if (slot_done) begin
       dest_q1 <= slot[CHAN_W-1:0] & chan_last;
-      user_q1 <= done_in_first ? in_info[0].uncorr : in_info[1].uncorr;
+      user_q1 <= done_in_first ? in_info[0].uncorr : in_info[IN_WORDS-1].uncorr;
     end
   end
 
