@@ -1,9 +1,11 @@
 // Frame aligner testbench
 
-module tb_frame_aligner;
-
+module tb_frame_aligner
   import acf_pkg::*;
   import acf_unit_tb_pkg::*;
+#(
+    parameter int OFFSETS = int'(LINE_W)
+);
 
   localparam longint LINE_BITS = longint'(LINE_W);
   localparam longint FRAME_BITS = longint'(WORDS_PER_FRAME) * LINE_BITS;
@@ -46,7 +48,9 @@ module tb_frame_aligner;
   logic align_ctl_in_frame;
   logic align_ctl_lof_event;
 
-  acf_frame_aligner dut (
+  acf_frame_aligner #(
+      .OFFSETS(OFFSETS)
+  ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .rx_srst            (rx_srst),
@@ -600,12 +604,12 @@ module tb_frame_aligner;
       limit = limits[n] > MAX_T ? MAX_T : limits[n];
 
       // Reject the first marker in hunt
-      restart(limits[n], 2, 4, rng.below(WORD_BITS));
+      restart(limits[n], 2, 4, rng.below(OFFSETS));
       queue_frame(limit + 1);
       run_to_sync(4, $sformatf("T %0d, first marker with %0d errors", limits[n], limit + 1));
 
       // Accept the first marker in hunt
-      restart(limits[n], 2, 4, rng.below(WORD_BITS));
+      restart(limits[n], 2, 4, rng.below(OFFSETS));
       queue_frame(limit);
       queue_frame(limit);
       run_to_sync(3, $sformatf("T %0d, markers with %0d errors", limits[n], limit));
@@ -627,6 +631,13 @@ module tb_frame_aligner;
     end
   endtask
 
+  // Draw the bits of a slip from a stream at an offset. A reduced search must
+  // land on one of its own offsets, so it draws the new offset instead.
+  function automatic int slip_bits(int offset);
+    if (OFFSETS == WORD_BITS) return rng.below(WORD_BITS);
+    return (rng.below(OFFSETS) - offset + WORD_BITS) % WORD_BITS;
+  endfunction
+
   // Loss of frame after N_LOSS bad markers, re-lock in place and after a slip
   task automatic test_loss();
     int settings[$][2] = '{'{2, 4}, '{3, 2}, '{2, 1}, '{3, 0}, '{4, 3}};
@@ -635,10 +646,12 @@ module tb_frame_aligner;
       int n_loss;
       int losses;
       int shift_words;
+      int offset;
       n_lock = settings[n][0];
       n_loss = settings[n][1];
       losses = n_loss == 0 ? 1 : n_loss;
-      restart(MAX_T, n_lock, n_loss, rng.below(WORD_BITS));
+      offset = rng.below(OFFSETS);
+      restart(MAX_T, n_lock, n_loss, offset);
       run_to_sync(n_lock + 2, $sformatf("N_LOCK %0d", n_lock));
 
       // Stay in frame with one bad marker short of the limit
@@ -660,7 +673,7 @@ module tb_frame_aligner;
       shift_words = rng.range(100, 220);
       source_queue.push_back('{garbage: 1'b0, bits: 0, words: shift_words, marker_errors: 0});
       source_queue.push_back('{garbage: 1'b1,
-                             bits: longint'(rng.range(20, 50)) * LINE_BITS + rng.below(WORD_BITS),
+                             bits: longint'(rng.range(20, 50)) * LINE_BITS + slip_bits(offset),
                              words: 0, marker_errors: 0});
       run_words((losses + 1) * FRAME_WORDS);
       run_to_sync(n_lock + 3, $sformatf("N_LOCK %0d after a slip", n_lock));
@@ -668,7 +681,7 @@ module tb_frame_aligner;
 
       // Reset the whole unit in the middle of a frame
       run_words(rng.range(1, FRAME_WORDS - 1));
-      hard_reset(rng.below(WORD_BITS));
+      hard_reset(rng.below(OFFSETS));
       run_to_sync(n_lock + 2, $sformatf("N_LOCK %0d after rst_n", n_lock));
       run_words(rng.range(1, 20));
       settle();
@@ -687,7 +700,7 @@ module tb_frame_aligner;
     longint frames_before;
     error_ratio = real'(ratio_ppm) * 1.0e-6;
     next_error_bit = (line_index + 1) * LINE_BITS + rng.error_gap(error_ratio);
-    restart(MAX_T, 2, 4, rng.below(WORD_BITS));
+    restart(MAX_T, 2, 4, rng.below(OFFSETS));
     run_to_sync(LOCK_FRAMES, $sformatf("error ratio %0d ppm", ratio_ppm));
     frames_before = frames_out;
     while (frames_out < frames_before + frames) begin
@@ -728,7 +741,7 @@ module tb_frame_aligner;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test)) test = "offsets";
     if (!$value$plusargs("OFFSET_FIRST=%d", first)) first = 0;
-    if (!$value$plusargs("OFFSET_LAST=%d", last)) last = WORD_BITS - 1;
+    if (!$value$plusargs("OFFSET_LAST=%d", last)) last = OFFSETS - 1;
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 2000;
     if (!$value$plusargs("RATIO_PPM=%d", ratio_ppm)) ratio_ppm = 10_000;
     rng = new(seed);
