@@ -77,6 +77,35 @@ PNR_UTIL_acf_dec_lane := 25
 # Place the RAM macros by script, because the macro placer did not finish
 PNR_MACROS_acf_fm_bank := syn/pnr/macro_edge.tcl
 
+# Transmit and receive datapath units, which have no layout yet, smallest first
+# by generic cell count. The slot selection and the transmit gearbox are the two
+# parts of the transmit client adapter. The output merge, the receive client
+# adapter, the aligner and the line stage run at a reduced size, because each is
+# over 40,000 cells whole.
+PNR_UNITS += acf_tx_gearbox acf_slot_select acf_out_merge acf_client_rx acf_frame_aligner \
+  acf_line_stage acf_rx_deframer
+
+# Correct two of the five 256-bit segments of a row pair, because the whole
+# output merge has 69,385 cells
+PNR_PARAMS_acf_out_merge := SEGMENTS 2
+
+# Take one row pair a cycle, because with two the gearbox alone has 47,233 cells
+PNR_PARAMS_acf_client_rx := IN_WORDS 1
+
+# Search 128 offsets, because the search over all 1,280 has about 215,000 cells
+PNR_PARAMS_acf_frame_aligner := OFFSETS 128
+
+# Run 448 bits of the line word, because the whole line stage has 86,703 cells
+PNR_PARAMS_acf_line_stage := WIDTH 448
+
+# Spread the pin-heavy units, which need about 0.15 um of die edge a pin as the
+# units above did, at an estimated 0.3 um^2 a generic cell
+PNR_UTIL_acf_slot_select := 30
+PNR_UTIL_acf_out_merge := 12
+PNR_UTIL_acf_client_rx := 25
+# The deframer holds the scrambler, whose own layout was spread to 15%
+PNR_UTIL_acf_rx_deframer := 15
+
 # Start the flow serially and without this make's flags, because its
 # floorplan rules fail under -j
 PNR_FLOW := MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk
@@ -92,7 +121,7 @@ endif
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint format test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report clean
+.PHONY: all lint format test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report pnr-count clean
 
 all: lint elab test
 
@@ -258,6 +287,20 @@ pnr-%:
 # Read the layout reports of every unit that make pnr ran
 pnr-report:
 	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
+
+# Count the generic gates of one unit at the parameters of its layout, which
+# is the measure of the 40,000-cell limit, because the flow maps without ABC
+PNR_COUNT_DIR := $(BUILD_DIR)/pnr_count/$(UNIT)
+pnr-count:
+	@mkdir -p $(PNR_COUNT_DIR) && rm -f $(PNR_COUNT_DIR)/count.txt
+	@set -- $(PNR_PARAMS_$(UNIT)); params=; \
+	while [ $$# -ge 2 ]; do params="$$params -G $$1=$$2"; shift 2; done; \
+	echo "pnr-count: $(UNIT)$$params"; \
+	yosys -q -l $(PNR_COUNT_DIR)/count.log -p "read_slang -f $(RTL_LIST) --top $(UNIT) \
+	  --unroll-limit=2000000 $$params; synth -top $(UNIT); tee -q -o $(PNR_COUNT_DIR)/count.txt stat"
+	@cells=$$(awk '$$2 == "cells" {count = $$1} END {print count}' $(PNR_COUNT_DIR)/count.txt); \
+	if [ -z "$$cells" ]; then echo "pnr-count: no cell count in $(PNR_COUNT_DIR)/count.txt"; exit 1; fi; \
+	echo "pnr-count: $(UNIT) has $$cells generic cells"
 
 clean:
 	rm -rf $(BUILD_DIR)

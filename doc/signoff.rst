@@ -24,7 +24,7 @@ regress``.
    * - Transmit path
      - Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model
    * - Receive front end
-     - Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level
+     - Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level. The aligner is also checked at the 128 offsets of its reduced layout against the same testbench model, locking at each offset and losing and regaining lock after slips and resets (``frame_aligner_small_*``)
    * - Decoding core
      - Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In ``acf_top``. The core with the syndrome generator matches the reference model in every cycle on every output in the ``dec_core_*`` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (``dec_core_shrink_fail_6-2``, ``dec_core_catchup_6-4``, ``dec_core_accept_w2``, ``dec_core_store_full_w2``, ``dec_core_burst_16_adjacent_w2``, ``dec_core_miscorrect_w2``). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that ``m_client_tvalid`` is high in exactly the cycles of the slot map. Loss of frame and RX_SRST are placed in chosen slots and slot-cycle ranges of full-window epochs at W = 2 and W = 6, each checked against the epoch and phase in which the model flushes, compared in every cycle with the core checkers bound and followed by a re-lock (``dec_core_flush_*``). ``make regress`` places them in every slot cycle (``dec_core_flush_cycles_*``, run once and passed) and in all 320 epoch phases (``dec_core_flush_sweep_*``, not yet run). End to end, RX_SRST lands in chosen slot phases and a loss of frame in slot 0 cycle 8, the only phase a loss of frame at the ports can reach (``rx_flush_w2``, ``rx_flush_w6``)
    * - Receive output
@@ -771,7 +771,7 @@ in ps.
 Every row was run with the present constraint file. The RTL commit column gives
 the last commit of ``rtl/`` that the layout was run on, which ``make pnr`` writes
 into the unit's folder when the flow finishes. The units run on 08a46a6 have not
-changed since. acf_chan_fifo is a submodule of the transmit client adapter,
+changed since. acf_chan_fifo is a submodule of the transmit slot selection,
 acf_chan_track and acf_gcc_rx_fifo of the receive deframer, and acf_align_fsm
 of the frame aligner. The encoder's and generator's row trees (acf_stc_row_rem
 and acf_syn_row) were also routed clean on 08a46a6, before they were folded into
@@ -974,15 +974,29 @@ took 6 to 8 GB each, so at most one of them ran at a time when memory was short.
    * - acf_retire_scan, acf_dec_lane (25%), acf_gen_buffer, acf_tx_framer, acf_delay_line
      - not run on the present RTL
      - the registered flush changed them late in the round. The earlier runs reached detailed routing (retire scan, lane, generator buffer), global routing (transmit framer) and global placement (delay line)
-   * - acf_tx_gearbox, acf_col_acc_bank (COLUMNS 34)
+   * - acf_col_acc_bank (COLUMNS 34)
      - not run
-     - under 40,000 cells by a Yosys gate count (about 26,500 and 9,600), not yet in the list
+     - under 40,000 cells by a Yosys gate count (about 9,600), not yet in the list
+   * - acf_tx_gearbox, acf_slot_select, acf_rx_deframer
+     - not run
+     - added to the list, not yet laid out. At full size they have 24,562, 25,838 and 37,580 generic cells (``make pnr-count``)
+   * - acf_out_merge (SEGMENTS 2), acf_client_rx (IN_WORDS 1), acf_frame_aligner (OFFSETS 128), acf_line_stage (WIDTH 448)
+     - not run
+     - added to the list, not yet laid out. At these sizes they have 27,900, 32,040, 32,215 and 34,111 generic cells (``make pnr-count``)
 
 The units above 40,000 cells have not been taken through the flow. Each has to
 be laid out as its submodules or at a reduced size through a parameter that its
 RTL already derives its structure from. Counts marked "about" are Yosys generic
 gate counts, which were close to the flow's count before clock tree synthesis
-where both exist.
+where both exist. You get the generic count of a unit at the parameters of its
+layout with ``make pnr-count UNIT=<unit>``, and at full size by adding
+``PNR_PARAMS_<unit>=`` to the command line. The counts in the table below come
+from that target. Every size parameter defaults to the full size, so the design
+does not change with it.
+
+A layout at reduced size is not a layout of the unit. It shows that the
+unit's structure places, routes and meets timing with fewer of its repeated
+parts, and the full unit still has no layout of its own.
 
 .. list-table::
    :header-rows: 1
@@ -991,13 +1005,13 @@ where both exist.
    * - Unit
      - Way to a layout
    * - acf_client_tx
-     - acf_chan_fifo is routed. acf_tx_gearbox is next, then the slot selection on its own
+     - 50,387 cells. Split into the slot selection (acf_slot_select, 25,838 cells with the channel FIFOs) and acf_tx_gearbox (24,562 cells), both in the list at full size. acf_chan_fifo is routed
    * - acf_rx_deframer
-     - every submodule is routed except acf_scrambler (WORDS 2), whose detailed routing needs about 8 GB
+     - 37,580 cells, under the limit by this count (63,502 after mapping in ``make synth``), so it is in the list at full size. Every submodule is routed except acf_scrambler (WORDS 2), whose detailed routing needs about 8 GB, so the deframer needs at least as much
    * - acf_client_rx
-     - acf_rx_gearbox is about 50,800 cells, so it needs a split or a width parameter
+     - IN_WORDS 1, one row pair a cycle: 32,040 cells, against 49,941 with two (acf_rx_gearbox alone 47,233). In the list
    * - acf_frame_aligner
-     - acf_align_fsm is routed. acf_marker_search is about 215,000 cells and has no size parameter
+     - OFFSETS 128 of the 1,280 offsets, for the marker search and the window shift: 32,215 cells. In the list. acf_align_fsm is routed. The marker search alone has 23,566 cells at 192 offsets, 39,009 at 320 and about 215,000 at 1,280
    * - acf_stc_encoder, acf_syn_gen
      - acf_col_acc_bank at COLUMNS 34. At 606 and 640 columns it is about 165,000 cells. acf_row_xor_tree takes its masks as a parameter with no default, so it needs a wrapper in ``syn/`` like the unit-synthesis wrappers
    * - acf_set_mem
@@ -1006,8 +1020,12 @@ where both exist.
      - the 2-lane package copies that ``dv/formal/small_pkg.py`` writes
    * - acf_close_store
      - CS_DEPTH (about 136,000 cells at the full depth of 16)
-   * - acf_line_stage, acf_out_merge, the flip map's read side
-     - no submodule or parameter, so they need a width parameter
+   * - acf_line_stage
+     - WIDTH 448 bits of the line word: 34,111 cells, against 86,703 at 1,280. In the list
+   * - acf_out_merge
+     - SEGMENTS 2 of the five 256-bit segments of a row pair: 27,900 cells, against 69,385 with five. In the list
+   * - the flip map's read side
+     - no submodule or parameter, so it needs a width parameter
 
 Proofs and mutants
 ==================
