@@ -78,6 +78,7 @@ some lines differently), GNU make, ccache and Python 3 with galois and NumPy.
 | `make synth`, `make synth-flat` | Synthesizes every unit with the RAM macros, times each unit and the top over unit models, or the whole flat hierarchy (about 20.5 GB). Outside CI |
 | `make gls` | X check from reset in Icarus and `rx_clean_w2` in Verilator with unit netlists in `tb_top`. Outside CI |
 | `make pnr [UNIT=...]` | Places and routes units with the OpenROAD flow and prints the layout table. Outside CI |
+| `make pnr-count UNIT=...` | Counts the generic gates of one unit at the parameters that `make pnr` gives it, the measure of the 40,000-cell limit. Outside CI |
 
 ## Results
 
