@@ -230,6 +230,10 @@ Ports
      - in
      - 3
      - W shadow, 2..6
+   * - ``ctl_core_w_next``
+     - in
+     - 3
+     - The value of ``ctl_core_w`` in the next cycle, from the control unit
    * - ``ctl_window_fec_bypass``
      - in
      - 1
@@ -880,12 +884,24 @@ memory, and the update path registers the issue valid and issue cycle. The
 output sequencer gives the read of the next cycle. The delay line registers it,
 the window memory registers one copy for the closing store and one for the
 output merge, and the flip map registers it as a read and an address for each
-of its 16 rows and as the row and column selects of its segments. The decoded set of the slot
-(``sched_upd_slot.decoded``) stays unregistered, because slot 0 takes it from
-the W adopted in its own first cycle E_m, which the control unit does not show
-a cycle ahead. It reaches the lane read mux, which selects one of the seven set
-memories for the 16 lanes, and the four slot registers of the update path. The
-selects inside the output merge stay as they are, because they come from
+of its 16 rows and as the row and column selects of its segments. The slot
+state (``sched_upd_slot``) leaves the scheduler straight from its slot
+register. Its decoded set reaches the lane read mux, which selects one of the
+seven set memories for the 16 lanes, and the four slot registers of the update
+path. Slot 0 takes its sets and column kind from the W adopted in its own first
+cycle E_m, so the control unit gives ``ctl_core_w_next``, the value that the W
+shadow holds in the next cycle. This is the clamped RX_CFG.W when the shadow
+loads and the held value otherwise. In cycle E_m - 1 the scheduler forms slot 0
+from it and from the epoch set, epoch count and effective window of the next
+cycle, and in cycle E_m it still adopts W_m from ``ctl_core_w`` for its own
+epoch registers. If you drive the core from a testbench, you must give
+``ctl_core_w_next`` a cycle before ``ctl_core_w``, as for ``rx_srst_next``. The
+checkers of the control unit and the scheduler assert that ``ctl_core_w_next``
+equals ``ctl_core_w`` of the following cycle, and the scheduler's checker
+asserts that slot 0 decodes the oldest set of the W taken in E_m. The test
+``dec_core_w_at_start`` drives the planned W only in the cycle of each epoch
+start, and 6 (or 2 where the plan is 6) in every other cycle. The selects
+inside the output merge stay as they are, because they come from
 registers of the output merge and the flip map. Note that Yosys merges flops
 with the same inputs, so the copies are kept apart only where each sits in a
 unit that ``make synth`` maps on its own.

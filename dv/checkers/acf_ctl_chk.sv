@@ -37,6 +37,7 @@ module acf_ctl_chk
     input logic         [ALIGN_FIELD_W-1:0] ctl_align_n_lock,
     input logic         [ALIGN_FIELD_W-1:0] ctl_align_n_loss,
     input logic         [          W_W-1:0] ctl_core_w,
+    input logic         [          W_W-1:0] ctl_core_w_next,
     input logic                             ctl_window_fec_bypass,
     input logic                             ctl_deframer_fec_bypass,
     input logic                             ctl_line_prbs_chk_en,
@@ -114,6 +115,10 @@ module acf_ctl_chk
   // RX_SRST shown a cycle ahead to the decoding core
   a_rx_srst_next :
   assert property (ctl_rx_srst == $past(ctl_rx_srst_next));
+
+  // W shown a cycle ahead to the decoding core
+  a_core_w_next :
+  assert property (ctl_core_w == $past(ctl_core_w_next));
 
   // Slave side of APB4
   a_apb_ready :
@@ -229,6 +234,7 @@ bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
     .ctl_align_n_lock(ctl_align_n_lock),
     .ctl_align_n_loss(ctl_align_n_loss),
     .ctl_core_w(ctl_core_w),
+    .ctl_core_w_next(ctl_core_w_next),
     .ctl_window_fec_bypass(ctl_window_fec_bypass),
     .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
     .ctl_line_prbs_chk_en(ctl_line_prbs_chk_en),

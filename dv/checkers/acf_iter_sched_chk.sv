@@ -17,6 +17,7 @@ module acf_iter_sched_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                         gen_sched_write_next,
     input logic         [      W_W-1:0] ctl_core_w,
+    input logic         [      W_W-1:0] ctl_core_w_next,
     input logic                         sched_core_flush,
     input logic         [SET_SEL_W-1:0] sched_upd_forming,
     input slot_state_t                  sched_upd_slot,
@@ -61,6 +62,7 @@ module acf_iter_sched_chk
   logic        [     SINCE_W-1:0] retire_offset;
   int unsigned                    pass_length;
   logic        [         W_W-1:0] window_limit;
+  logic        [         W_W-1:0] window_expected;
   logic        [         W_W-1:0] window_adopted_q;
 
   // Take the slot clear as the flip-map banks register it
@@ -87,8 +89,11 @@ module acf_iter_sched_chk
     if (ctl_core_w > W_W'(W_MAX)) window_limit = W_W'(W_MAX);
   end
 
+  assign window_expected = (window_limit > core_ctl_w_in_use) ? core_ctl_w_in_use + 1'b1 :
+      window_limit;
+
   always_ff @(posedge clk) begin
-    window_adopted_q <= (window_limit > core_ctl_w_in_use) ? core_ctl_w_in_use + 1'b1 : window_limit;
+    window_adopted_q <= window_expected;
   end
 
   // Track epochs, open blocks and pending retirements
@@ -215,6 +220,17 @@ module acf_iter_sched_chk
       sched_core_flush
   ) |-> core_ctl_w_in_use == window_adopted_q);
 
+  // Slot 0 decodes the oldest set of the window adopted in its own first cycle, and closes a
+  // block unless the window grows. The forming memory still holds the set before the epoch.
+  assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
+      epoch_start |-> sched_upd_slot.decoded == set_step(
+      sched_upd_forming, 2 - int'(window_expected)
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
+      epoch_start |-> (sched_upd_slot.column_kind == FLIP_CLOSE)
+      == (window_expected <= core_ctl_w_in_use));
+
   // Blocks close once, in order, and stay closed
   assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
       sched_window_clear.valid |-> !open_q[sched_window_clear.index] && epoch_start);
@@ -244,8 +260,11 @@ module acf_iter_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
       sched_window_close.valid |-> retire_pending_q == '0);
 
-  // Next-cycle RX_SRST and write valid hold their promise, so the flush can be decided early
+  // Next-cycle RX_SRST, write valid and W hold their promise, so the flush and slot 0 can be
+  // decided early
   assert property (@(posedge clk) disable iff (!rst_n) rx_srst == $past(rx_srst_next));
+
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_core_w == $past(ctl_core_w_next));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       gen_upd_write.valid == $past(gen_sched_write_next));

@@ -14,6 +14,7 @@ module acf_iter_sched
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           gen_sched_write_next,
     input  logic         [        W_W-1:0] ctl_core_w,
+    input  logic         [        W_W-1:0] ctl_core_w_next,
     output logic                           sched_core_flush_early,
     output logic         [  SET_SEL_W-1:0] sched_upd_forming_early,
     output slot_state_t                    sched_upd_slot,
@@ -66,6 +67,15 @@ module acf_iter_sched
 
   localparam slot_count_table_t SLOT_COUNT = slot_count_table();
 
+  // Take W within its limits, growing the window by at most one set
+  function automatic window_t window_adopted(input window_t w, input window_t window);
+    window_t limit;
+    limit = w;
+    if (w < window_t'(W_MIN)) limit = window_t'(W_MIN);
+    if (w > window_t'(W_MAX)) limit = window_t'(W_MAX);
+    return (limit > window) ? window + 1'b1 : limit;
+  endfunction
+
   logic running_q;
   logic flush_q;
   phase_t phase_q;
@@ -90,14 +100,19 @@ module acf_iter_sched
   logic epoch_start;
   logic phase_last;
   phase_t phase_next;
-  window_t window_limit;
   window_t window_new;
-  logic growth_new;
   set_sel_t oldest_new;
   logic oldest_first_new;
   logic [RETIRE_CNT_W-1:0] retire_count_new;
-  slot_state_t slot_first;
+  logic [EPOCH_COUNT_W-1:0] epoch_count_ahead;
+  set_sel_t epoch_set_ahead;
+  window_t window_ahead;
+  logic epoch_start_ahead;
+  window_t window_new_ahead;
+  set_sel_t oldest_new_ahead;
+  slot_state_t slot_first_ahead;
   slot_state_t slot_next;
+  slot_state_t slot_ahead;
   set_sel_t slot_offset_next;
   set_sel_t set_next;
   logic slot_final;
@@ -131,24 +146,53 @@ module acf_iter_sched
 
   // Adopt W at the epoch start
   always_comb begin
-    window_limit = ctl_core_w;
-    if (ctl_core_w < window_t'(W_MIN)) window_limit = window_t'(W_MIN);
-    if (ctl_core_w > window_t'(W_MAX)) window_limit = window_t'(W_MAX);
-    window_new = (window_limit > window_q) ? window_q + 1'b1 : window_limit;
-    growth_new = (window_new > window_q);
+    window_new = window_adopted(ctl_core_w, window_q);
     oldest_new = set_sub(epoch_set_q, set_sel_t'(window_new - 1'b1));
     oldest_first_new = (epoch_count_q == EPOCH_COUNT_W'(window_new));
     retire_count_new = RETIRE_CNT_W'(window_q + 1'b1 - window_new);
   end
 
+  // Step the epoch count, epoch set and window
+  always_comb begin
+    epoch_count_ahead = epoch_count_q;
+    epoch_set_ahead   = epoch_set_q;
+    window_ahead      = window_q;
+    if (flush_q) begin
+      epoch_count_ahead = '0;
+      epoch_set_ahead   = '0;
+      window_ahead      = '0;
+    end else if (start) begin
+      epoch_count_ahead = EPOCH_COUNT_W'(1);
+      epoch_set_ahead   = set_sel_t'(1);
+      window_ahead      = window_t'(1);
+    end else if (running_q) begin
+      if (phase_last) begin
+        epoch_set_ahead = set_add(epoch_set_q, set_sel_t'(1));
+        if (epoch_count_q != EPOCH_COUNT_W'(EPOCH_COUNT_MAX)) begin
+          epoch_count_ahead = epoch_count_q + 1'b1;
+        end
+      end
+      if (epoch_start) window_ahead = window_new;
+    end
+  end
+
   // Epoch registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_count_q <= '0;
+      epoch_set_q   <= '0;
+      window_q      <= '0;
+    end else begin
+      epoch_count_q <= epoch_count_ahead;
+      epoch_set_q   <= epoch_set_ahead;
+      window_q      <= window_ahead;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q      <= 1'b0;
       phase_q        <= '0;
-      epoch_count_q  <= '0;
-      epoch_set_q    <= '0;
-      window_q       <= '0;
       oldest_q       <= '0;
       oldest_first_q <= 1'b0;
       retire_first_q <= '0;
@@ -156,9 +200,6 @@ module acf_iter_sched
     end else if (flush_q) begin
       running_q      <= 1'b0;
       phase_q        <= '0;
-      epoch_count_q  <= '0;
-      epoch_set_q    <= '0;
-      window_q       <= '0;
       oldest_q       <= '0;
       oldest_first_q <= 1'b0;
       retire_first_q <= '0;
@@ -166,21 +207,13 @@ module acf_iter_sched
     end else if (start) begin
       running_q      <= 1'b1;
       phase_q        <= phase_t'(START_PHASE + 1);
-      epoch_count_q  <= EPOCH_COUNT_W'(1);
-      epoch_set_q    <= set_sel_t'(1);
-      window_q       <= window_t'(1);
       oldest_q       <= set_sel_t'(1);
       oldest_first_q <= 1'b1;
       retire_first_q <= '0;
       retire_count_q <= '0;
     end else if (running_q) begin
       phase_q <= phase_next;
-      if (phase_last) begin
-        epoch_set_q <= set_add(epoch_set_q, set_sel_t'(1));
-        if (epoch_count_q != EPOCH_COUNT_W'(EPOCH_COUNT_MAX)) epoch_count_q <= epoch_count_q + 1'b1;
-      end
       if (epoch_start) begin
-        window_q       <= window_new;
         oldest_q       <= oldest_new;
         oldest_first_q <= oldest_first_new;
         retire_first_q <= oldest_q;
@@ -210,16 +243,33 @@ module acf_iter_sched
   // The generator buffer keeps its own copy of the forming memory
   assign sched_upd_forming_early = forming_next;
 
-  // Form slot 0 from the window adopted in this cycle
+  // Find the next epoch phase
   always_comb begin
-    slot_first          = '0;
-    slot_first.active   = 1'b1;
-    slot_first.decoded  = oldest_new;
-    slot_first.backward = set_sub(oldest_new, set_sel_t'(1));
-    slot_first.forward  = set_add(oldest_new, set_sel_t'(1));
-    if (oldest_first_new) slot_first.column_kind = FLIP_OWN;
-    else if (growth_new) slot_first.column_kind = FLIP_DROP;
-    else slot_first.column_kind = FLIP_CLOSE;
+    phase_ahead = phase_q;
+    if (flush_q) phase_ahead = '0;
+    else if (start) phase_ahead = phase_t'(START_PHASE + 1);
+    else if (running_q) phase_ahead = phase_next;
+  end
+
+  assign epoch_start_ahead = running_next & (phase_ahead == '0);
+
+  // Form slot 0 a cycle ahead, from the epoch state and the W of the next cycle
+  always_comb begin
+    window_new_ahead = window_adopted(ctl_core_w_next, window_ahead);
+    oldest_new_ahead = set_sub(epoch_set_ahead, set_sel_t'(window_new_ahead - 1'b1));
+
+    slot_first_ahead = '0;
+    slot_first_ahead.active = 1'b1;
+    slot_first_ahead.decoded = oldest_new_ahead;
+    slot_first_ahead.backward = set_sub(oldest_new_ahead, set_sel_t'(1));
+    slot_first_ahead.forward = set_add(oldest_new_ahead, set_sel_t'(1));
+    if (epoch_count_ahead == EPOCH_COUNT_W'(window_new_ahead)) begin
+      slot_first_ahead.column_kind = FLIP_OWN;
+    end else if (window_new_ahead > window_ahead) begin
+      slot_first_ahead.column_kind = FLIP_DROP;
+    end else begin
+      slot_first_ahead.column_kind = FLIP_CLOSE;
+    end
   end
 
   // Advance to the next slot
@@ -230,10 +280,7 @@ module acf_iter_sched
     set_next = set_add(oldest_q, slot_offset_next);
 
     slot_next = slot_q;
-    if (epoch_start) begin
-      slot_next = slot_first;
-      slot_next.phase = DEC_SLOT_PHASE_W'(1);
-    end else if (slot_q.active && slot_q.phase == DEC_SLOT_PHASE_W'(SLOT_LAST)) begin
+    if (slot_q.active && slot_q.phase == DEC_SLOT_PHASE_W'(SLOT_LAST)) begin
       if (slot_final) begin
         slot_next = '0;
       end else begin
@@ -251,49 +298,38 @@ module acf_iter_sched
     end
   end
 
-  // Slot registers
+  // Take the slot of the next cycle
+  always_comb begin
+    slot_ahead = slot_q;
+    if (flush_q) slot_ahead = '0;
+    else if (epoch_start_ahead) slot_ahead = slot_first_ahead;
+    else if (running_q) slot_ahead = slot_next;
+  end
+
+  // Slot registers, which hold slot 0 from the first cycle of the epoch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_q        <= '0;
       slot_offset_q <= '0;
-    end else if (flush_q) begin
-      slot_q        <= '0;
-      slot_offset_q <= '0;
-    end else if (running_q) begin
-      slot_q <= slot_next;
-      if (epoch_start) begin
+    end else begin
+      slot_q <= slot_ahead;
+      if (flush_q) begin
         slot_offset_q <= '0;
-      end else if (slot_q.active && slot_q.phase == DEC_SLOT_PHASE_W'(SLOT_LAST)) begin
-        slot_offset_q <= slot_offset_next;
+      end else if (running_q) begin
+        if (epoch_start) begin
+          slot_offset_q <= '0;
+        end else if (slot_q.active && slot_q.phase == DEC_SLOT_PHASE_W'(SLOT_LAST)) begin
+          slot_offset_q <= slot_offset_next;
+        end
       end
     end
   end
 
-  // Slot 0 reads in the cycle that adopts W, so its state bypasses the registers there.
-  assign sched_upd_slot = epoch_start ? slot_first : slot_q;
+  assign sched_upd_slot = slot_q;
 
-  // Find the issue cycle of the next cycle from the next phase and slot. Slot 0 starts at phase
-  // 0 whatever W it adopts, so only its decoded set needs the bypass above.
-  always_comb begin
-    phase_ahead = phase_q;
-    if (flush_q) phase_ahead = '0;
-    else if (start) phase_ahead = phase_t'(START_PHASE + 1);
-    else if (running_q) phase_ahead = phase_next;
-
-    issue_active_ahead = slot_q.active;
-    issue_phase_ahead  = slot_q.phase;
-    if (flush_q) begin
-      issue_active_ahead = 1'b0;
-      issue_phase_ahead  = '0;
-    end else if (running_q) begin
-      issue_active_ahead = slot_next.active;
-      issue_phase_ahead  = slot_next.phase;
-    end
-    if (running_next && phase_ahead == '0) begin
-      issue_active_ahead = 1'b1;
-      issue_phase_ahead  = '0;
-    end
-  end
+  // Issue cycle of the next cycle
+  assign issue_active_ahead = slot_ahead.active;
+  assign issue_phase_ahead = slot_ahead.phase;
 
   assign sched_upd_issue_valid_early = issue_active_ahead && !sched_core_flush_early
       && issue_phase_ahead < DEC_SLOT_PHASE_W'(ISSUE_CYCLES);

@@ -53,6 +53,7 @@ module acf_ctl
     output logic         [ALIGN_FIELD_W-1:0] ctl_align_n_lock,
     output logic         [ALIGN_FIELD_W-1:0] ctl_align_n_loss,
     output logic         [          W_W-1:0] ctl_core_w,
+    output logic         [          W_W-1:0] ctl_core_w_next,
     output logic                             ctl_window_fec_bypass,
     output logic                             ctl_deframer_fec_bypass,
     output logic                             ctl_line_prbs_chk_en,
@@ -158,7 +159,8 @@ module acf_ctl
       .rx_in_frame(align_ctl_in_frame),
       .rx_frame_start(deframer_ctl_frame_start),
       .tx_shadow(tx_shadow),
-      .rx_shadow(rx_shadow)
+      .rx_shadow(rx_shadow),
+      .rx_w_next(ctl_core_w_next)
   );
 
   assign ctl_line_prbs_gen_en    = tx_shadow.prbs_gen_en;

@@ -4,16 +4,17 @@ module acf_shadow
   import acf_pkg::*;
   import acf_ctl_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  cfg_regs_t  cfg,
-    input  logic       tx_reset,
-    input  logic       tx_frame_end,
-    input  logic       rx_reset,
-    input  logic       rx_in_frame,
-    input  logic       rx_frame_start,
-    output tx_shadow_t tx_shadow,
-    output rx_shadow_t rx_shadow
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  cfg_regs_t            cfg,
+    input  logic                 tx_reset,
+    input  logic                 tx_frame_end,
+    input  logic                 rx_reset,
+    input  logic                 rx_in_frame,
+    input  logic                 rx_frame_start,
+    output tx_shadow_t           tx_shadow,
+    output rx_shadow_t           rx_shadow,
+    output logic       [W_W-1:0] rx_w_next
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -80,6 +81,7 @@ module acf_shadow
   logic       rx_load;
   tx_shadow_t tx_shadow_q;
   rx_shadow_t rx_shadow_q;
+  rx_shadow_t rx_shadow_loaded;
 
   // Load at the frame boundary of each path
   assign tx_load = tx_frame_end | tx_reset;
@@ -93,15 +95,20 @@ module acf_shadow
     end
   end
 
+  assign rx_shadow_loaded = rx_shadow_of(cfg.rx_cfg, cfg.align_cfg, cfg.line_cfg);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_shadow_q <= RX_SHADOW_RESET;
     end else if (rx_load) begin
-      rx_shadow_q <= rx_shadow_of(cfg.rx_cfg, cfg.align_cfg, cfg.line_cfg);
+      rx_shadow_q <= rx_shadow_loaded;
     end
   end
 
   assign tx_shadow = tx_shadow_q;
   assign rx_shadow = rx_shadow_q;
+
+  // Show W a cycle ahead to the decoding core
+  assign rx_w_next = rx_load ? rx_shadow_loaded.w : rx_shadow_q.w;
 
 endmodule

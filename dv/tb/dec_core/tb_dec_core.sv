@@ -18,6 +18,7 @@ module tb_dec_core;
   typedef struct {
     int  w_plan[$];
     int  change_epoch;
+    bit  w_at_start_only;
     real ratio;
     int  burst_length;
     int  burst_blocks;
@@ -56,6 +57,7 @@ module tb_dec_core;
   logic gen_sched_write_next;
   logic gen_sched_block_start;
   logic [W_W-1:0] ctl_core_w;
+  logic [W_W-1:0] ctl_core_w_next;
   logic ctl_window_fec_bypass;
   rx_word_t window_deframer_word;
   rx_word_t window_deframer_next_word;
@@ -95,6 +97,7 @@ module tb_dec_core;
       .gen_upd_write            (gen_upd_write),
       .gen_sched_write_next     (gen_sched_write_next),
       .ctl_core_w               (ctl_core_w),
+      .ctl_core_w_next          (ctl_core_w_next),
       .ctl_window_fec_bypass    (ctl_window_fec_bypass),
       .window_deframer_word     (window_deframer_word),
       .window_deframer_next_word(window_deframer_next_word),
@@ -218,11 +221,23 @@ module tb_dec_core;
     return config_value.w_plan[step];
   endfunction
 
+  // W driven in the cycle that the model steps next. With w_at_start_only the planned W is
+  // shown only in the cycle of each epoch start, and the other limit in every other cycle.
+  function automatic int w_input(const ref test_config_t config_value);
+    int w;
+    w = plan_w(config_value, model.epoch + 1);
+    if (config_value.w_at_start_only && model.running &&
+        model.now != model.epoch_cycle(model.epoch + 1))
+      w = (w == W_MAX) ? W_MIN : W_MAX;
+    return w;
+  endfunction
+
   function automatic test_config_t make_config(int w);
     test_config_t config_value;
     config_value.w_plan.delete();
     config_value.w_plan.push_back(w);
     config_value.change_epoch = 1000000;
+    config_value.w_at_start_only = 0;
     config_value.ratio = 0.0;
     config_value.burst_length = 0;
     config_value.burst_blocks = 0;
@@ -326,6 +341,7 @@ module tb_dec_core;
     channel = new(seed * 31 + 5, 0, config_value.ratio);
     tx.restart();
     model = new(bch);
+    ctl_core_w_next <= W_W'(w_input(config_value));
 
     // Build, encode and corrupt the frames
     highest_w = 0;
@@ -412,7 +428,7 @@ module tb_dec_core;
 
       in.pair = '0;
       in.primer = 0;
-      in.w = plan_w(config_value, model.epoch + 1);
+      in.w = w_input(config_value);
       in.bypass = 0;
       if (n >= 0 && !lost) begin
         in.pair.valid = 1;
@@ -478,6 +494,7 @@ module tb_dec_core;
       align_pair <= in.pair;
       align_primer <= in.primer;
       ctl_core_w <= W_W'(in.w);
+      ctl_core_w_next <= W_W'(w_input(config_value));
       ctl_window_fec_bypass <= in.bypass;
       n++;
     end
@@ -546,6 +563,7 @@ module tb_dec_core;
     align_pair = '0;
     align_primer = 1'b0;
     ctl_core_w = W_W'(2);
+    ctl_core_w_next = W_W'(2);
     ctl_window_fec_bypass = 1'b0;
     repeat (4) @(negedge clk);
     rst_n <= 1'b1;
@@ -612,6 +630,15 @@ module tb_dec_core;
           // The output read of row pair 0 takes the bank in the cycle after
           // the push, so this entry is still queued when the row pair is read.
           add_inflight(config_value, 10, 0, 39 * LANES + 13, -1);
+        end
+        "w_at_start": begin
+          config_value = make_config(6);
+          config_value.w_plan.push_back(2);
+          config_value.w_plan.push_back(4);
+          config_value.w_plan.push_back(3);
+          config_value.change_epoch = 9;
+          config_value.out_frames = 10;
+          config_value.w_at_start_only = 1;
         end
         "wseq_4-2-3": begin
           config_value = make_config(4);
