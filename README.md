@@ -112,7 +112,7 @@ figures of the model.
 
 | Issue | Reason |
 |---|---|
-| Two signals decided a cycle ahead cross units through gates | The early flush reaches about 230 flop D pins through gates, and `ctl_core_w_next` runs from the deframer and aligner flops through the W shadow's load select to the scheduler's slot register, as `rx_srst_next` does. `sched_upd_slot` now leaves the scheduler from a register (`dec_core_w_at_start`). Yosys can merge the window memory's two registered flush copies. The flat timing of commit f1472ea, before `ctl_core_w_next`, has no path of the early flush among its worst 100,000 endpoints |
+| Two signals decided a cycle ahead cross units through gates | The early flush reaches about 230 flop D pins through gates, and `ctl_core_w_next` runs from the deframer and aligner flops through the W shadow's load select to the scheduler's slot register, as `rx_srst_next` does. `sched_upd_slot` now leaves the scheduler from a register (`dec_core_w_at_start`). Yosys can merge the window memory's two registered flush copies. The flat timing of commit f1472ea, before `ctl_core_w_next`, met with 174 ps on a path that runs through neither |
 | `make pnr` has not laid out every unit | Thirteen units and submodules are done. acf_lane_read_mux and acf_fm_bank reached detailed routing on the present RTL in their third runs, and their routers were stopped so that `.ci/run` ran without one beside it. acf_scrambler ran out of memory in detailed routing at 8.1 GB. acf_retire_scan, acf_dec_lane, acf_gen_buffer, acf_tx_framer and acf_delay_line were not run on the present RTL, and no unit above 40,000 cells has been laid out, at a reduced size or as its submodules. `doc/signoff.rst`, section Layout, gives each unit's furthest stage and the way to a layout of each large unit |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
 | `make gls` has not run the largest units at gate level | The encoder, aligner, syndrome generator, set memories, lanes, acceptance stages, flip map, closing store and output merge have not been swapped into `tb_top`. With thirteen netlists at once Verilator did not finish elaborating `tb_top` in 54 minutes. The gate-level rows predate this release's flush and enable changes |
