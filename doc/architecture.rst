@@ -894,11 +894,15 @@ shadow holds in the next cycle. This is the clamped RX_CFG.W when the shadow
 loads and the held value otherwise. In cycle E_m - 1 the scheduler forms slot 0
 from it and from the epoch set, epoch count and effective window of the next
 cycle, and in cycle E_m it still adopts W_m from ``ctl_core_w`` for its own
-epoch registers. If you drive the core from a testbench, you must give
-``ctl_core_w_next`` a cycle before ``ctl_core_w``, as for ``rx_srst_next``. The
-checkers of the control unit and the scheduler assert that ``ctl_core_w_next``
-equals ``ctl_core_w`` of the following cycle, and the scheduler's checker
-asserts that slot 0 decodes the oldest set of the W taken in E_m. The test
+epoch registers. Both paths clamp their input to 2..6 and then take the
+effective window w_m = min(W, w_(m-1) + 1), so slot 0 decodes
+a_m = m - w_m + 1 and closes a block unless w_m > w_(m-1). Slots 1 to
+J_m - 1 take their sets from the epoch registers only. If you drive the core
+from a testbench, you must give ``ctl_core_w_next`` a cycle before
+``ctl_core_w``, as for ``rx_srst_next``. The checkers of the control unit and
+the scheduler assert that ``ctl_core_w_next`` equals ``ctl_core_w`` of the
+following cycle, and the scheduler's checker asserts that slot 0 decodes a_m of
+the effective window w_m and closes a block exactly when w_m <= w_(m-1). The test
 ``dec_core_w_at_start`` drives the planned W only in the cycle of each epoch
 start, and 6 (or 2 where the plan is 6) in every other cycle. The selects
 inside the output merge stay as they are, because they come from

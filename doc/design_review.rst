@@ -285,3 +285,39 @@ that was written from the specification before the RTL was changed.
      - Wrong line stimulus
      - Both are held in their start state while TX_SRST is set.
      - ``tx_srst_line`` for the error insertion, ``tx_srst_prbs`` for the PRBS generator alone and with the error insertion. Where the generator replaces the marker of frame 0, the transmit scoreboard takes frame 0 from the reset timing of the interface specification
+
+Review of the registered slot state
+===================================
+
+The slot state of the scheduler now leaves it from a register, with slot 0
+formed a cycle ahead from ``ctl_core_w_next``. The change was reviewed by a
+reviewer who saw only the requirements and the changed specification, after
+the RTL was written and before it landed. The cases marked WA are the
+findings. All three were faults of the text, and each was answered in the
+specification. The RTL already clamped both inputs and took the effective
+window for slot 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - WA-1
+     - The text did not say that the path forming slot 0 clamps W. With W = 6 held and 7 given on both W ports, a slot 0 formed from the raw value would decode set m - 6, whose memory is the forming set's, while the epoch registers clamp to 6.
+     - Ambiguous rule
+     - The specification states that both paths clamp their input to 2..6 before they take the effective window.
+     - The scheduler checker's slot 0 assertion clamps as the epoch registers do. No test drives a W outside 2..6 at the core's ports, because the shadow clamps it first
+   * - WA-2
+     - The checker rule read "slot 0 decodes the oldest set of the W taken in E_m", which is wrong in an epoch where the window grows (W from 2 to 6 with w_(m-1) = 2 decodes m - 2, not m - 5).
+     - Wrong rule in the text
+     - The rule is written as a_m = m - w_m + 1 with w_m = min(W, w_(m-1) + 1), which is what the checker asserts.
+     - Scheduler checker in every ``dec_core_*`` and top-level test, ``dec_core_wseq_4-2-3`` and ``rx_w_change_2_6``
+   * - WA-3
+     - The text did not say that slots 1 to J_m - 1 take their sets from the epoch registers only. A design forming every slot from ``ctl_core_w_next`` would decode set m - 1 in slot 2 when the shadow loads 2 at E_m + 56 under W = 6.
+     - Ambiguous rule
+     - The specification states that only slot 0 uses ``ctl_core_w_next``.
+     - ``rx_w_change_6_2`` compares every client word with the model
