@@ -182,10 +182,15 @@ package acf_tb_rx_pkg;
       client_seed = payload.next();
       gcc_seed = payload.next();
       sink_seed = payload.next();
-      if (gcc_valid_percent > gcc_carried_percent) gcc_carried_percent = gcc_valid_percent;
+      carry_gcc();
       if (gcc_overflow) gcc_overflowed = 1'b1;
       step++;
       scenario_cg.sample();
+    endfunction
+
+    // Keep the GCC input of this step for the sink rates of the steps after it
+    virtual function void carry_gcc();
+      if (gcc_valid_percent > gcc_carried_percent) gcc_carried_percent = gcc_valid_percent;
     endfunction
 
     function string describe();

@@ -11,6 +11,22 @@ package acf_tb_top_pkg;
   localparam real HIGH_RATIO = 4.0e-3;
   localparam int STATUS_MODE_MISMATCH = 6;
 
+  localparam int GCC_FIFO_DEPTH = 512;
+  localparam int GCC_FRAME_BYTES = 256;
+  localparam int GCC_RATE_MARGIN = 12;
+  localparam int GCC_RATE_MAX = 80;
+  // Frames after the end of a step in which its GCC bytes can still reach the receive FIFO: one
+  // in the transmit buffer, seven of receive latency at W = 6, one to write the frame's bytes
+  // and one spare
+  localparam int GCC_ARRIVAL_FRAMES = 10;
+
+  // GCC input of a recent step
+  typedef struct {
+    int bytes;
+    int percent;
+    int frames;
+  } gcc_step_t;
+
   // Reset placed in a scenario step
   typedef enum int {
     RESET_NONE = 0,
@@ -28,6 +44,12 @@ package acf_tb_top_pkg;
     rand int change_frame;
     rand int reset_kind;
     rand int reset_frame;
+    // Bounds on the receive GCC FIFO when the next step starts: bytes above one frame's
+    // burst, bytes of recent steps that may still arrive, and their highest input rate
+    int gcc_fill_excess;
+    int gcc_late_bytes;
+    int gcc_late_percent;
+    gcc_step_t gcc_recent[$];
 
     constraint c_high_ratio {high_ratio -> (ratio_code == 0 && burst_length == 0);}
     constraint c_gcc_length {gcc_length inside {[0 : 1024]};}
@@ -37,6 +59,15 @@ package acf_tb_top_pkg;
       reset_frame inside {[0 : 2]};
       reset_frame < frames;
       change_frame < frames;
+    }
+
+    // Let the late bytes arriving faster than m_gcc takes them raise the FIFO by at most the
+    // room above one frame's burst. This replaces the rule of the base scenario, whose rate
+    // stays at zero here.
+    constraint c_gcc_late {
+      !gcc_overflow -> gcc_late_bytes * (gcc_late_percent + GCC_RATE_MARGIN) <=
+          gcc_late_bytes * gcc_ready_percent +
+          (GCC_FIFO_DEPTH - GCC_FRAME_BYTES - gcc_fill_excess) * gcc_late_percent;
     }
 
     covergroup top_cg;
@@ -59,7 +90,50 @@ package acf_tb_top_pkg;
 
     function new(int seed);
       super.new(seed);
+      gcc_fill_excess = 0;
+      gcc_late_bytes = 0;
+      gcc_late_percent = 0;
       top_cg = new();
+    endfunction
+
+    // Carry the FIFO bounds to the next step. The sink takes at least its rate less the margin
+    // in a cycle in which the FIFO holds a byte, and a frame writes its bytes back to back.
+    virtual function void carry_gcc();
+      int drain;
+      int own;
+      int input_rate;
+      int after;
+      gcc_step_t kept[$];
+
+      // Raise the excess by the late bytes that arrive faster than the sink takes them
+      drain = gcc_ready_percent - GCC_RATE_MARGIN;
+      own = gcc_valid_percent < GCC_RATE_MAX ? gcc_valid_percent : GCC_RATE_MAX;
+      if (gcc_late_percent > drain)
+        gcc_fill_excess += (gcc_late_bytes * (gcc_late_percent - drain) + gcc_late_percent - 1) /
+            gcc_late_percent;
+
+      // Drain the excess over the frames of the step when the sink outruns every input
+      input_rate = gcc_late_percent > own ? gcc_late_percent : own;
+      if (drain > input_rate) begin
+        gcc_fill_excess -= (drain - input_rate) * FRAME_WORDS * frames / 100;
+        if (gcc_fill_excess < 0) gcc_fill_excess = 0;
+      end
+      if (gcc_overflow) gcc_fill_excess = GCC_FIFO_DEPTH - GCC_FRAME_BYTES;
+
+      // Keep the steps whose bytes may still be on their way when the next step starts
+      gcc_recent.push_back('{bytes: own == 0 ? 0 : gcc_length, percent: own, frames: frames});
+      gcc_late_bytes = 0;
+      gcc_late_percent = 0;
+      after = 0;
+      for (int i = gcc_recent.size() - 1; i >= 0 && after < GCC_ARRIVAL_FRAMES; i--) begin
+        kept.push_front(gcc_recent[i]);
+        gcc_late_bytes += gcc_recent[i].bytes;
+        if (gcc_recent[i].bytes != 0 && gcc_recent[i].percent > gcc_late_percent)
+          gcc_late_percent = gcc_recent[i].percent;
+        after += gcc_recent[i].frames;
+      end
+      gcc_recent = kept;
+      gcc_carried_percent = 0;
     endfunction
 
     function void post_randomize();
@@ -73,9 +147,10 @@ package acf_tb_top_pkg;
 
     function string describe_top();
       return $sformatf(
-          "step %0d: W %0d, chan %0d, TX bypass %0d, RX bypass %0d, ratio %.0e, burst %0d x %0d at row %0d column %0d, GCC %0d bytes, change in frame %0d, reset %0d in frame %0d",
+          "step %0d: W %0d, chan %0d, TX bypass %0d, RX bypass %0d, ratio %.0e, burst %0d x %0d at row %0d column %0d, GCC %0d bytes, change in frame %0d, reset %0d in frame %0d, GCC FIFO bound after it %0d bytes above a frame with %0d bytes at %0d%% to come",
           step, w, chan, tx_bypass, rx_bypass, error_ratio(), burst_blocks, burst_length,
-          burst_row, burst_column, gcc_length, change_frame, reset_kind, reset_frame);
+          burst_row, burst_column, gcc_length, change_frame, reset_kind, reset_frame,
+          gcc_fill_excess, gcc_late_bytes, gcc_late_percent);
     endfunction
   endclass
 

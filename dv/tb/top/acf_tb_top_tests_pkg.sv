@@ -103,6 +103,11 @@ package acf_tb_top_tests_pkg;
       $finish;
     endtask
 
+    // Move the watchdog to a number of cycles from now
+    function automatic void watchdog_after(int cycles);
+      watchdog_cycles = vif.cycle + cycles;
+    endfunction
+
     // Stop a hung test
     task automatic watchdog();
       while (top_env == null || vif.cycle < watchdog_cycles) @(posedge vif.clk);

@@ -3,11 +3,20 @@
   localparam int CATCHUP_GAIN = 18;
   localparam int SETTLE_MARGIN = 4;
   localparam int MODE_POLL_FRAMES = 2;
+  // Frames a random step may wait beyond the limits of its own waits: one for each of the
+  // three rounds of wait_frames to the transmit phase, one for a reset hold and two for the
+  // register accesses
+  localparam int WATCHDOG_MARGIN_FRAMES = 6;
+  localparam int FINAL_LIMIT_FRAMES = 12;
+  // Output phase of the final settle, then settle, output phase, traffic stop and transmit
+  // finish of finish_top
+  localparam int FINISH_FRAMES = 4 + 10 + 4 + 2 + 1;
 
   acf_tb_top_scenario step;
   int highest_w;
   bit words_intact;
   longint srst_cycles[$];
+  int gcc_backlog_peak;
 
   function automatic void init_e2e_tests();
     step = top_env.scenario;
@@ -271,6 +280,30 @@
   function automatic int settle_frames(int from, int to);
     if (to < from) return (FRAME_WORDS * (from - to) + CATCHUP_GAIN - 1) / CATCHUP_GAIN + SETTLE_MARGIN;
     return to - from + SETTLE_MARGIN;
+  endfunction
+
+  // Output frames until the latency reaches the last W, from the highest and lowest windows
+  // that can still be in the output: catch-up at 18 cycles a frame, or growth of one block a
+  // frame
+  function automatic int final_settle_frames(int peak_w, int low_w, int last_w);
+    int frames;
+    frames = SETTLE_MARGIN;
+    if (peak_w > last_w && settle_frames(peak_w, last_w) > frames) frames = settle_frames(peak_w, last_w);
+    if (low_w < last_w && settle_frames(low_w, last_w) > frames) frames = settle_frames(low_w, last_w);
+    return frames;
+  endfunction
+
+  // Limits of the waits of the first random step: transmit start, lock and first output
+  function automatic int first_step_frames(acf_tb_top_scenario first);
+    return first.w + 8 + 4 + WATCHDOG_MARGIN_FRAMES;
+  endfunction
+
+  // Limits of the waits of a later random step: change and reset frames, reset hold, its own
+  // frames and the settle after it
+  function automatic int random_step_frames(acf_tb_top_scenario next);
+    int lead;
+    lead = next.reset_frame > next.change_frame ? next.reset_frame : next.change_frame;
+    return lead + next.frames + next.w + 10 + 4 + WATCHDOG_MARGIN_FRAMES;
   endfunction
 
   // Change W in mid-stream through a list of windows
@@ -795,35 +828,78 @@
                      "the model left a burst uncorrected or deferred a lane");
   endtask
 
-  // Random scenario steps, each drawn once
-  task automatic test_rx_random(bit with_resets);
+  // Track the bytes the model expects on m_gcc and has not seen taken yet
+  task automatic watch_gcc_backlog();
+    forever begin
+      @(negedge vif.clk);
+      if (rx_env.predictor.gcc.size() > gcc_backlog_peak) gcc_backlog_peak = rx_env.predictor.gcc.size();
+    end
+  endtask
+
+  // Random scenario steps, each drawn once. With slow_gcc every later step asks first for an
+  // m_gcc sink below 50% ready, which the GCC rules of the scenario refuse while too many bytes
+  // are still on their way.
+  task automatic test_rx_random(bit with_resets, bit slow_gcc = 1'b0);
     int steps;
     int total;
-    if (!$value$plusargs("STEPS=%d", steps)) steps = 6;
-    watchdog_cycles = (steps * 10 + 100) * FRAME_WORDS;
+    int peak_w;
+    int low_w;
+    int final_frames;
+    int slow_steps;
+    if (!$value$plusargs("STEPS=%d", steps)) steps = slow_gcc ? 8 : 6;
     if (step.randomize() with {
           reset_kind == RESET_NONE;
           gcc_overflow == 0;
         } == 0)
       env.abort("scenario constraints failed");
+    watchdog_after(first_step_frames(step) * FRAME_WORDS);
     start_top(step);
     place_bursts(step);
     settle(2, step.w + 8);
-    total = 0;
+    peak_w = step.w;
+    low_w  = step.w;
+    total  = 0;
+    slow_steps = 0;
+    gcc_backlog_peak = 0;
+    if (slow_gcc) begin
+      fork
+        watch_gcc_backlog();
+      join_none
+    end
     for (int s = 1; s < steps; s++) begin
       bit allow_reset;
+      bit drawn;
       allow_reset = with_resets;
-      if (step.randomize() with {
+      drawn = 1'b0;
+      if (slow_gcc)
+        drawn = step.randomize() with {
+          allow_reset || reset_kind == RESET_NONE;
+          gcc_overflow == 0;
+          gcc_ready_percent < 50;
+        };
+      if (!drawn && step.randomize() with {
             allow_reset || reset_kind == RESET_NONE;
             gcc_overflow == 0;
           } == 0)
         env.abort("scenario constraints failed");
+      if (step.gcc_ready_percent < 50) slow_steps++;
+      watchdog_after(random_step_frames(step) * FRAME_WORDS);
       env.wait_frames(step.change_frame);
       apply_step(step);
       set_dests(step.chan);
       env.apb.write(REG_TX_CFG, tx_cfg_of(step));
       env.apb.write(REG_RX_CFG, rx_cfg_of(step));
       place_bursts(step);
+
+      // Track the windows whose latency can still be in the output
+      if (step.reset_kind == RESET_RX) begin
+        peak_w = step.w;
+        low_w  = step.w;
+      end else begin
+        if (step.w > peak_w) peak_w = step.w;
+        if (step.w < low_w) low_w = step.w;
+      end
+
       if (step.reset_frame > step.change_frame) env.wait_frames(step.reset_frame - step.change_frame);
       if (step.reset_kind == RESET_RX) begin
         rx_reset(1'b1);
@@ -840,9 +916,21 @@
       settle(1, step.w + 10);
       total += step.frames;
     end
-    settle(settle_frames(W_MAX, W_MIN), settle_frames(W_MAX, W_MIN) + 12);
+
+    // Settle for as long as the windows still in the output take to reach the last W
+    final_frames = final_settle_frames(peak_w, low_w, step.w);
+    env.report.note($sformatf("final settle of %0d frames from W %0d..%0d to W %0d", final_frames,
+                              low_w, peak_w, step.w));
+    watchdog_after((final_frames + FINAL_LIMIT_FRAMES + FINISH_FRAMES + WATCHDOG_MARGIN_FRAMES) *
+                   FRAME_WORDS);
+    settle(final_frames, final_frames + FINAL_LIMIT_FRAMES);
     finish_top(2);
-    env.report.note($sformatf("%0d steps over %0d frames", steps, total));
+    env.report.note($sformatf("%0d steps over %0d frames, %0d later steps with m_gcc below 50%% ready",
+                              steps, total, slow_steps));
+    if (slow_gcc) begin
+      env.report.note($sformatf("up to %0d GCC bytes of the model waiting for m_gcc", gcc_backlog_peak));
+      env.report.check(slow_steps > 0, "no later step drew an m_gcc sink below 50% ready");
+    end
   endtask
 
   // Run an end-to-end test of the whole block by name, returning zero for an unknown name
@@ -870,6 +958,7 @@
       "rx_steps_4x100g": test_rx_steps_4x100g();
       "rx_random_steps": test_rx_random(1'b0);
       "rx_random_resets": test_rx_random(1'b1);
+      "rx_random_gcc_slow": test_rx_random(1'b0, 1'b1);
       default: found = 1'b0;
     endcase
   endtask
