@@ -836,9 +836,9 @@
     end
   endtask
 
-  // Random scenario steps, each drawn once. With slow_gcc every later step asks first for an
-  // m_gcc sink below 50% ready, which the GCC rules of the scenario refuse while too many bytes
-  // are still on their way.
+  // Random scenario steps, each drawn once. With slow_gcc every later step asks for an m_gcc
+  // sink below 50% ready, which the GCC rules of the scenario refuse while too many bytes are
+  // still on their way, and for a GCC input below 40%, so that a later step can have one.
   task automatic test_rx_random(bit with_resets, bit slow_gcc = 1'b0);
     int steps;
     int total;
@@ -870,18 +870,19 @@
       bit allow_reset;
       bit drawn;
       allow_reset = with_resets;
-      drawn = 1'b0;
       if (slow_gcc)
         drawn = step.randomize() with {
           allow_reset || reset_kind == RESET_NONE;
           gcc_overflow == 0;
-          gcc_ready_percent < 50;
+          soft gcc_valid_percent < 40;
+          soft gcc_ready_percent < 50;
         };
-      if (!drawn && step.randomize() with {
-            allow_reset || reset_kind == RESET_NONE;
-            gcc_overflow == 0;
-          } == 0)
-        env.abort("scenario constraints failed");
+      else
+        drawn = step.randomize() with {
+          allow_reset || reset_kind == RESET_NONE;
+          gcc_overflow == 0;
+        };
+      if (!drawn) env.abort("scenario constraints failed");
       if (step.gcc_ready_percent < 50) slow_steps++;
       watchdog_after(random_step_frames(step) * FRAME_WORDS);
       env.wait_frames(step.change_frame);
