@@ -285,9 +285,33 @@
     env.gcc_sink.ready_percent = rx_env.scenario.gcc_ready_percent;
   endtask
 
+  // Wait for the model to lock again after the reset. A transmit reset whose new frame 0 keeps
+  // the phase of the old frames shows the aligner fewer bad markers than N_LOSS, so the receiver
+  // holds frame through loss and never locks again.
+  task automatic wait_relock(int locks, int losses);
+    int limit;
+    int stop;
+    limit = 12 * FRAME_WORDS;
+    stop  = vif.cycle + limit;
+    while (rx_env.predictor.aligner.sync_cycles.size() <= locks && vif.cycle < stop) begin
+      if (reset_step.kind == RESET_TRANSMIT && vif.cycle >= line_t0 + 2 * FRAME_WORDS &&
+          rx_env.predictor.aligner.lof_events.size() == losses &&
+          rx_env.predictor.aligner.state == ALIGN_SYNC) begin
+        env.report.note($sformatf(
+                        "cycle %0d: the receiver held frame through the transmit reset, whose frame 0 kept the old frame phase",
+                        vif.cycle));
+        return;
+      end
+      @(posedge vif.clk);
+    end
+    env.report.check(rx_env.predictor.aligner.sync_cycles.size() > locks, $sformatf(
+                     "cycle %0d: the model did not lock again within %0d cycles", vif.cycle, limit));
+  endtask
+
   // One reset of a random kind, cycle and length into a mode change, then relock against the model
   task automatic test_reset(string name);
     int locks;
+    int losses;
     int change_frame;
     int target;
     irq_mark_t mark;
@@ -316,6 +340,7 @@
       env.gcc.valid_percent = 100;
     end
     locks = rx_env.predictor.aligner.sync_cycles.size();
+    losses = rx_env.predictor.aligner.lof_events.size();
     case (reset_step.kind)
       RESET_BLOCK: reset_block(target, mark);
       RESET_TRANSMIT: reset_transmit(target);
@@ -328,7 +353,7 @@
     line_t0 = env.log.t0_online;
 
     // Relock, deliver and compare with the model
-    wait_model_lock(locks, 12 * FRAME_WORDS);
+    wait_relock(locks, losses);
     wait_output_frames(4, 16 * FRAME_WORDS);
     wait_output_phase(150);
     rx_env.read_counters();
