@@ -124,9 +124,7 @@ figures of the model.
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant. Verilator's lint reports it |
 | The receive tests still fit a counter delay | `check_counter` of the receive environment accepts any delay up to a limit, and `gl_gcc_full` fits its FIFO write and GCC_DROP delays (it finds the specified 0 and 2). The `mn_*` tests check every counter and interrupt bit at the cycle that the interface specification gives |
 | Some end-to-end checks are loose near rare events | BDI is left free within a frame of a change of loss of multiframe, whose latency the specification does not give. Client words of frames in receive bypass whose frame counter is out of sequence are not timed. The latency lookup by frame counter could pick the wrong frame after a TX_SRST that leaves an epoch shorter than W frames (reasoned, not seen) |
-| The GCC rate rule makes slow `m_gcc` sinks rare after the first step | Every later step keeps its ready rate at least 12 points above the highest GCC rate so far, so that the receive GCC FIFO overflows only in steps meant to overflow it |
-| `rx_random_resets` with seed 1017 hits its watchdog | Found in a run of 20 extra seeds outside the test list. Its final settle of 76 frames exceeds the watchdog of 10 frames a step plus 100. The fixed seeds pass |
-| A receive boundary in the cycle of an epoch start is not reached by a test | The boundary moves 18 cycles a catch-up frame against the epochs, so it meets an epoch start only after 92 catch-up frames. `rx_bound_w` loads W two cycles before and after an epoch start |
+| A receive boundary in the cycle of an epoch start is not reached by a test | It cannot be reached at the ports. Only full catch-up frames move the boundary against the epochs, by 18 cycles each, so it meets an epoch start after 92 of them in a row, but the latency between W = 2 and W = 6 allows at most 71. Lock, RX_SRST and loss of frame restart the output on time. This is reasoned from the specification's timing and was not shown by a test. `rx_bound_w` loads W two cycles before and after an epoch start, the closest phases that occur, and `dec_core_w_at_start` changes W exactly at each epoch start at the core's ports |
 | The flush sweep over every epoch phase has not been run | `dec_core_flush_sweep_*` in `make regress` (24 tests, about 5 hours of CPU) places both flush kinds in all 320 phases at W = 2 and 6. Only the sweeps over every slot cycle (`dec_core_flush_cycles_*`) have run, and they passed |
 | The PRE_FEC latency and the new rows of requests that meet are not checked to the cycle | The interface specification gives PRE_FEC at B(f) + 1 and the outcome of each pair of requests that can meet, read from the RTL. `rx_bound_pre_fec` reads PRE_FEC only before and within the frame after a run, and the new rows have no test of their own |
 | `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 7,012 s of CPU on 8 cores against 9,114 s then, so it should fit the two-hour limit, but it has not been run |
