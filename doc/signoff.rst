@@ -44,6 +44,16 @@ regress``.
    * - `sw/acf_regs.h`
      - Register header for software
 
+The top-level random tests were also run on the 20 seeds 1001 to 1020, outside
+the test list, with ``+verilator+seed`` set to the same seed. ``rx_random_resets``,
+``rx_random_steps``, ``rx_w_change_random`` and ``rx_random_gcc_slow`` passed
+on every seed. ``rs_random`` failed on seed 1014 through a fault of the test,
+which required a relock after a TX_SRST that restarted frame 0 in the phase of
+the old frames, where the specification keeps the receiver in frame. The test
+was fixed and the seed added to the list as ``rs_random_tx_in_phase``. The
+final settle of ``rx_random_resets`` ranged from 4 to 76 frames over these and
+the earlier seeds, and its watchdog is now sized from the scenario.
+
 Decoding in the reference model
 ===============================
 
