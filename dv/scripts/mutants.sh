@@ -29,7 +29,8 @@ declare -A unit_list=(
     rtl/core/acf_accept_fm_port.sv
     rtl/core/acf_syn_queue.sv rtl/core/acf_set_write.sv rtl/core/acf_retire_scan.sv
     rtl/core/acf_upd_path.sv"
-  [window_mem]="rtl/core/acf_delay_line.sv rtl/core/acf_fm_bank.sv rtl/core/acf_flip_map.sv
+  [window_mem]="rtl/core/acf_delay_line.sv rtl/core/acf_fm_bank.sv rtl/core/acf_fm_read.sv
+    rtl/core/acf_flip_map.sv
     rtl/core/acf_block_table.sv rtl/core/acf_out_seq.sv rtl/core/acf_close_store.sv
     rtl/core/acf_out_merge.sv rtl/core/acf_window_mem.sv"
 )

@@ -4,17 +4,21 @@ module acf_close_store
   import acf_pkg::*;
   import acf_core_pkg::*;
   import acf_window_mem_pkg::*;
-(
+#(
+    parameter  int unsigned DEPTH   = CS_DEPTH,
+    localparam int unsigned INDEX_W = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = INDEX_W + 1
+) (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
     input  logic                                                         store_flush,
     input  close_event_t                                                 sched_window_close,
-    input  cs_port_t     [  CS_DEPTH-1:0]                                upd_window_cs_port,
+    input  cs_port_t     [     DEPTH-1:0]                                upd_window_cs_port,
     // Only the flip-map coordinates of the read are compared
     /* verilator lint_off UNUSEDSIGNAL */
     input  out_read_t                                                    store_read,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [CS_COUNT_W-1:0]                                window_upd_cs_free,
+    output logic         [   COUNT_W-1:0]                                window_upd_cs_free,
     output logic         [CW_PER_SET-1:0]                                window_upd_cs_rows,
     output set_event_t                                                   window_upd_cs_set,
     output logic         [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1
@@ -28,8 +32,8 @@ module acf_close_store
   typedef logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] flips_t;
 
   // The bit decode covers a segment and the XOR tree halves the entries
-  if (FM_SEG_W != (1 << FM_SEG_BIT_W) || CS_DEPTH != (1 << CS_IDX_W)) begin : g_shape_check
-    $error("acf_close_store expects a segment of 2^FM_SEG_BIT_W bits and 2^CS_IDX_W entries");
+  if (FM_SEG_W != (1 << FM_SEG_BIT_W) || DEPTH < 2 || DEPTH != (1 << INDEX_W)) begin : g_shape_check
+    $error("acf_close_store expects a segment of 2^FM_SEG_BIT_W bits and 2^INDEX_W entries");
   end
 
   // Decode a bit of a segment from two halves of its index
@@ -71,10 +75,10 @@ module acf_close_store
   endfunction
 
   // XOR the bits of all entries in a balanced tree
-  function automatic flips_t xor_entries(input flips_t [CS_DEPTH-1:0] terms);
-    flips_t [CS_DEPTH-1:0] level;
+  function automatic flips_t xor_entries(input flips_t [DEPTH-1:0] terms);
+    flips_t [DEPTH-1:0] level;
     level = terms;
-    for (int width = CS_DEPTH / 2; width >= 1; width = width / 2) begin
+    for (int width = DEPTH / 2; width >= 1; width = width / 2) begin
       for (int index = 0; index < width; index++) begin
         level[index] = level[2*index] ^ level[2*index+1];
       end
@@ -82,13 +86,13 @@ module acf_close_store
     return level[0];
   endfunction
 
-  cs_port_t [CS_DEPTH-1:0] entry_q;
-  logic [CS_DEPTH-1:0][CS_COUNT_W-1:0] free_below;
-  logic [CS_DEPTH-1:0][PAIR_SLOTS-1:0] hit;
+  cs_port_t [DEPTH-1:0] entry_q;
+  logic [DEPTH-1:0][COUNT_W-1:0] free_below;
+  logic [DEPTH-1:0][PAIR_SLOTS-1:0] hit;
   out_pair_t [PAIR_SLOTS-1:0] read_pair;
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COL_W-1:0] segment_col;
-  logic [CS_DEPTH-1:0][FM_SEG_W-1:0] bit_mask;
-  flips_t [CS_DEPTH-1:0] entry_flips;
+  logic [DEPTH-1:0][FM_SEG_W-1:0] bit_mask;
+  flips_t [DEPTH-1:0] entry_flips;
   flips_t flips;
   logic snapshot_q;
   logic [SET_SEL_W-1:0] closing_slot_q;
@@ -99,18 +103,18 @@ module acf_close_store
 
   // Count the free entries, in all and below each entry
   always_comb begin
-    logic [CS_COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] count;
     count = '0;
-    for (int entry = 0; entry < CS_DEPTH; entry++) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
       free_below[entry] = count;
-      count = count + CS_COUNT_W'(!entry_q[entry].valid);
+      count = count + COUNT_W'(!entry_q[entry].valid);
     end
     window_upd_cs_free = count;
   end
 
   // Match the entries with the row pairs read in this cycle
   always_comb begin
-    for (int entry = 0; entry < CS_DEPTH; entry++) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
       for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
         hit[entry][slot] = entry_q[entry].valid && store_read.valid
             && (slot == 0 || store_read.second.valid)
@@ -131,7 +135,7 @@ module acf_close_store
 
   // Mask each entry's bit into the segment of its column
   always_comb begin
-    for (int entry = 0; entry < CS_DEPTH; entry++) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
       bit_mask[entry] = bit_decode(entry_q[entry].bit_index);
       for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
         for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
@@ -154,7 +158,7 @@ module acf_close_store
   // Mark the rows of the closing block that hold stored flips, before any of them is read
   always_comb begin
     rows = '0;
-    for (int entry = 0; entry < CS_DEPTH; entry++) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
       if (entry_q[entry].valid && entry_q[entry].block_slot == closing_slot_q) begin
         rows = rows | row_decode(entry_q[entry].block_row);
       end
@@ -192,11 +196,11 @@ module acf_close_store
     end else if (store_flush) begin
       entry_q <= '0;
     end else begin
-      for (int entry = 0; entry < CS_DEPTH; entry++) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
         if (hit[entry] != '0) begin
           entry_q[entry].valid <= 1'b0;
-        end else if (!entry_q[entry].valid && upd_window_cs_port[free_below[entry][CS_IDX_W-1:0]].valid) begin
-          entry_q[entry] <= upd_window_cs_port[free_below[entry][CS_IDX_W-1:0]];
+        end else if (!entry_q[entry].valid && upd_window_cs_port[free_below[entry][INDEX_W-1:0]].valid) begin
+          entry_q[entry] <= upd_window_cs_port[free_below[entry][INDEX_W-1:0]];
         end
       end
     end

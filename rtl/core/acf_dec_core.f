@@ -26,6 +26,7 @@ rtl/core/acf_retire_scan.sv
 rtl/core/acf_upd_path.sv
 rtl/core/acf_delay_line.sv
 rtl/core/acf_fm_bank.sv
+rtl/core/acf_fm_read.sv
 rtl/core/acf_flip_map.sv
 rtl/core/acf_block_table.sv
 rtl/core/acf_out_seq.sv

@@ -4,24 +4,37 @@ module acf_set_mem
   import acf_pkg::*;
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
-(
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            mem_clear_early,
-    input  logic        [   ISSUE_IDX_W-1:0]                mem_read_issue,
-    output syn_t        [         LANES-1:0]                mem_read_data,
-    input  bank_write_t [     SET_BANKS-1:0]                mem_write,
-    output logic        [SET_BANK_WORDS-1:0][SET_BANKS-1:0] mem_nonzero
+#(
+    parameter int unsigned BANKS = SET_BANKS,
+    parameter int unsigned WORDS = SET_BANK_WORDS
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     mem_clear_early,
+    input  logic        [ISSUE_IDX_W-1:0]            mem_read_issue,
+    output syn_t        [      LANES-1:0]            mem_read_data,
+    input  bank_write_t [      BANKS-1:0]            mem_write,
+    output logic        [      WORDS-1:0][BANKS-1:0] mem_nonzero
 );
 
-  localparam int unsigned QUARTER_W = SET_BANK_IDX_W - LANE_IDX_W;
+  localparam int unsigned QUARTER_W = $clog2(BANKS) - LANE_IDX_W;
+  localparam int unsigned READ_WORD_W = ISSUE_IDX_W - QUARTER_W;
 
-  syn_t [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_data_q;
-  logic [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_valid_q;
-  logic [SET_BANKS-1:0][SET_BANK_WORDS-1:0] word_nonzero_q;
+  // The lanes read a group of adjacent banks, and every word has its index in a bank write
+  if (BANKS < 2 * LANES || BANKS != (1 << $clog2(
+          BANKS
+      )) || WORDS > (1 << SET_BANK_WORD_W)) begin : g_shape_check
+    $error(
+        "acf_set_mem expects a power of two of at least 2 * LANES banks and 2^SET_BANK_WORD_W words at most"
+    );
+  end
+
+  syn_t [BANKS-1:0][WORDS-1:0] word_data_q;
+  logic [BANKS-1:0][WORDS-1:0] word_valid_q;
+  logic [BANKS-1:0][WORDS-1:0] word_nonzero_q;
 
   logic [QUARTER_W-1:0] read_quarter;
-  logic [SET_BANK_WORD_W-1:0] read_word;
+  logic [READ_WORD_W-1:0] read_word;
   logic clear_q;
 
   // Register the clear next to its loads
@@ -40,8 +53,8 @@ module acf_set_mem
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       mem_read_data[lane] = '0;
-      for (int word = 0; word < SET_BANK_WORDS; word++) begin
-        if (read_word == SET_BANK_WORD_W'(word)
+      for (int word = 0; word < WORDS; word++) begin
+        if (read_word == READ_WORD_W'(word)
             && word_valid_q[{read_quarter, LANE_IDX_W'(lane)}][word]) begin
           mem_read_data[lane] = word_data_q[{read_quarter, LANE_IDX_W'(lane)}][word];
         end
@@ -50,8 +63,8 @@ module acf_set_mem
   end
 
   // XOR-write the data, an invalid word counts as zero
-  for (genvar bank = 0; bank < SET_BANKS; bank++) begin : g_bank
-    for (genvar word = 0; word < SET_BANK_WORDS; word++) begin : g_word
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    for (genvar word = 0; word < WORDS; word++) begin : g_word
       logic selected;
       syn_t updated;
 

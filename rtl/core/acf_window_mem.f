@@ -5,6 +5,7 @@ rtl/common/acf_reset_stage.sv
 rtl/common/acf_ram_sp.sv
 rtl/core/acf_delay_line.sv
 rtl/core/acf_fm_bank.sv
+rtl/core/acf_fm_read.sv
 rtl/core/acf_flip_map.sv
 rtl/core/acf_block_table.sv
 rtl/core/acf_out_seq.sv
