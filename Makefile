@@ -77,6 +77,36 @@ PNR_UTIL_acf_dec_lane := 25
 # Place the RAM macros by script, because the macro placer did not finish
 PNR_MACROS_acf_fm_bank := syn/pnr/macro_edge.tcl
 
+# Decoding core units and the row tree and column bank of the encoder and
+# generator, smallest first. The units over 40,000 cells are laid out at a
+# reduced size of their own parameters.
+PNR_UNITS += acf_row_xor_tree_unit acf_col_acc_bank acf_fm_read acf_set_write acf_set_mem \
+  acf_close_store
+
+# Lay out the encoder's parity bank, because the banks of 606 and 640 columns
+# are about 165,000 cells each
+PNR_PARAMS_acf_col_acc_bank := COLUMNS 34 ZERO_UNTIL_LOADED 1
+
+# Keep 16 bits of each 256-bit segment of the flip map's read side
+PNR_PARAMS_acf_fm_read := SEG_W 16
+
+# Keep 3 of the 7 memories, so that the decoded, forward and backward roles can
+# still fall on different ones, and half the banks
+PNR_PARAMS_acf_set_write := MEMS 3 BANKS 32
+
+# Keep half the banks with 4 of their 10 words
+PNR_PARAMS_acf_set_mem := BANKS 32 WORDS 4
+
+# Keep 4 of the 16 entries
+PNR_PARAMS_acf_close_store := DEPTH 4
+
+# Spread the units whose pins stay many at the reduced size: the flip map's
+# read side (2,987 pins, 2,560 of them bank outputs), the write routing (8,547)
+# and the closing store (3,431, of which the 2,560 flip outputs do not shrink)
+PNR_UTIL_acf_fm_read := 10
+PNR_UTIL_acf_set_write := 5
+PNR_UTIL_acf_close_store := 25
+
 # Start the flow serially and without this make's flags, because its
 # floorplan rules fail under -j
 PNR_FLOW := MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk
@@ -92,7 +122,7 @@ endif
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint format test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report clean
+.PHONY: all lint format test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report pnr-count clean
 
 all: lint elab test
 
@@ -258,6 +288,12 @@ pnr-%:
 # Read the layout reports of every unit that make pnr ran
 pnr-report:
 	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
+
+# Count the generic gates of one unit at its layout parameters, before the flow
+pnr-count:
+	@mkdir -p $(BUILD_DIR)/pnr_count/$(UNIT)
+	UNIT=$(UNIT) UNIT_PARAMS="$(PNR_PARAMS_$(UNIT))" UNIT_COUNT_DIR=$(BUILD_DIR)/pnr_count/$(UNIT) \
+	  yosys -q -l $(BUILD_DIR)/pnr_count/$(UNIT)/count.log -c syn/pnr/gate_count.tcl
 
 clean:
 	rm -rf $(BUILD_DIR)

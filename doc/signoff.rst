@@ -974,9 +974,35 @@ took 6 to 8 GB each, so at most one of them ran at a time when memory was short.
    * - acf_retire_scan, acf_dec_lane (25%), acf_gen_buffer, acf_tx_framer, acf_delay_line
      - not run on the present RTL
      - the registered flush changed them late in the round. The earlier runs reached detailed routing (retire scan, lane, generator buffer), global routing (transmit framer) and global placement (delay line)
-   * - acf_tx_gearbox, acf_col_acc_bank (COLUMNS 34)
+   * - acf_tx_gearbox
      - not run
-     - under 40,000 cells by a Yosys gate count (about 26,500 and 9,600), not yet in the list
+     - under 40,000 cells by a Yosys gate count (about 26,500), not yet in the list
+   * - acf_row_xor_tree_unit
+     - not run
+     - added to the list, not yet laid out. The generator's row tree at its full 640 columns has 7,060 cells
+   * - acf_col_acc_bank, COLUMNS 34
+     - not run
+     - added to the list, not yet laid out. 10,351 cells
+   * - acf_fm_read, SEG_W 16 (10%)
+     - not run
+     - added to the list, not yet laid out. 13,541 cells and 2,987 pins
+   * - acf_set_write, MEMS 3 and BANKS 32 (5%)
+     - not run
+     - added to the list, not yet laid out. 19,973 cells and 8,547 pins
+   * - acf_set_mem, BANKS 32 and WORDS 4
+     - not run
+     - added to the list, not yet laid out. 26,385 cells
+   * - acf_close_store, DEPTH 4 (25%)
+     - not run
+     - added to the list, not yet laid out. 29,290 cells and 3,431 pins
+
+The cell counts of the units that were added without a run come from ``make
+pnr-count UNIT=<unit>``, which maps the unit to Yosys generic gates at its layout
+parameters. Setting the parameter variable empty on the command line (for
+example ``PNR_PARAMS_acf_set_mem=``) counts the full size. A unit that needs a
+wrapper for layout has one in ``syn/`` under its own name, which the flow
+configuration reads with the RTL. acf_row_xor_tree_unit gives the row tree the
+masks of the syndrome generator, the wider of its two users.
 
 The units above 40,000 cells have not been taken through the flow. Each has to
 be laid out as its submodules or at a reduced size through a parameter that its
@@ -999,14 +1025,18 @@ where both exist.
    * - acf_frame_aligner
      - acf_align_fsm is routed. acf_marker_search is about 215,000 cells and has no size parameter
    * - acf_stc_encoder, acf_syn_gen
-     - acf_col_acc_bank at COLUMNS 34. At 606 and 640 columns it is about 165,000 cells. acf_row_xor_tree takes its masks as a parameter with no default, so it needs a wrapper in ``syn/`` like the unit-synthesis wrappers
+     - acf_col_acc_bank at COLUMNS 34, which is the encoder's parity bank, and acf_row_xor_tree through its wrapper acf_row_xor_tree_unit, both in the list. At 606 and 640 columns the bank is about 165,000 cells
    * - acf_set_mem
-     - SET_BANKS in the core package
-   * - acf_set_write, acf_accept_group, acf_accept_rank, acf_accept
-     - the 2-lane package copies that ``dv/formal/small_pkg.py`` writes
+     - BANKS 32 and WORDS 4, in the list. The module parameters default to SET_BANKS and SET_BANK_WORDS of the core package. At the full 64 banks of 10 words the memory has 117,515 cells
+   * - acf_set_write
+     - MEMS 3 and BANKS 32, in the list. The module parameters default to SET_MEMS and SET_BANKS. At full size the unit has 90,686 cells and 27,523 pins
+   * - acf_accept_group, acf_accept_rank, acf_accept
+     - a lane-count parameter, which the present structure cannot take cleanly. The flip and group types of the update-path package carry a mask of LANES bits, a flip's codeword is formed from the issue index and LANE_IDX_W lane bits, the issue index is sized for 40 issue cycles of 16 lanes, and the flip-map rows and chunks are derived from LANE_PAIRS and LANES. Those types and widths have to follow a module parameter first. The 2-lane package copies that ``dv/formal/small_pkg.py`` writes for the proofs are not a shipped parameter
    * - acf_close_store
-     - CS_DEPTH (about 136,000 cells at the full depth of 16)
-   * - acf_line_stage, acf_out_merge, the flip map's read side
+     - DEPTH 4, in the list. The module parameter defaults to CS_DEPTH. At the full depth of 16 the store has about 136,000 cells
+   * - acf_flip_map
+     - its 80 acf_fm_bank instances and its read side acf_fm_read, which holds the row and column selects and the segment multiplexers. acf_fm_read is in the list at SEG_W 16 and has 207,937 cells at the full segment of 256 bits. What remains in the flip map itself is the row read decode and its 144 flops
+   * - acf_line_stage, acf_out_merge
      - no submodule or parameter, so they need a width parameter
 
 Proofs and mutants

@@ -7,8 +7,10 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# Read every RTL file and let slang elaborate the unit alone
-export VERILOG_FILES = $(addprefix $(ACF_ROOT)/,$(shell grep -v '^-' $(ACF_ROOT)/rtl/acf.f))
+# Read every RTL file and let slang elaborate the unit alone. A unit that
+# needs a wrapper for layout has it in syn/ under its own name.
+export VERILOG_FILES = $(addprefix $(ACF_ROOT)/,$(shell grep -v '^-' $(ACF_ROOT)/rtl/acf.f)) \
+  $(wildcard $(ACF_ROOT)/syn/$(UNIT).sv)
 export VERILOG_DEFINES = -D ACF_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
 export SDC_FILE = $(ACF_ROOT)/syn/pnr/acf.sdc
