@@ -998,7 +998,8 @@ took 6 to 8 GB each, so at most one of them ran at a time when memory was short.
 
 The cell counts of the units that were added without a run come from ``make
 pnr-count UNIT=<unit>``, which maps the unit to Yosys generic gates at its layout
-parameters. Setting the parameter variable empty on the command line (for
+parameters, and so do the full-size counts of the table below that are not
+marked "about". Setting the parameter variable empty on the command line (for
 example ``PNR_PARAMS_acf_set_mem=``) counts the full size. A unit that needs a
 wrapper for layout has one in ``syn/`` under its own name, which the flow
 configuration reads with the RTL. acf_row_xor_tree_unit gives the row tree the
@@ -1033,9 +1034,9 @@ where both exist.
    * - acf_accept_group, acf_accept_rank, acf_accept
      - a lane-count parameter, which the present structure cannot take cleanly. The flip and group types of the update-path package carry a mask of LANES bits, a flip's codeword is formed from the issue index and LANE_IDX_W lane bits, the issue index is sized for 40 issue cycles of 16 lanes, and the flip-map rows and chunks are derived from LANE_PAIRS and LANES. Those types and widths have to follow a module parameter first. The 2-lane package copies that ``dv/formal/small_pkg.py`` writes for the proofs are not a shipped parameter
    * - acf_close_store
-     - DEPTH 4, in the list. The module parameter defaults to CS_DEPTH. At the full depth of 16 the store has about 136,000 cells
+     - DEPTH 4, in the list. The module parameter defaults to CS_DEPTH. At the full depth of 16 the store has 122,329 cells
    * - acf_flip_map
-     - its 80 acf_fm_bank instances and its read side acf_fm_read, which holds the row and column selects and the segment multiplexers. acf_fm_read is in the list at SEG_W 16 and has 207,937 cells at the full segment of 256 bits. What remains in the flip map itself is the row read decode and its 144 flops
+     - its 80 acf_fm_bank instances and its read side acf_fm_read, which holds the row and column selects and the segment multiplexers. acf_fm_read is in the list at SEG_W 16. At the full segment of 256 bits it has 207,937 cells and 46,187 pins. What remains in the flip map itself is the row read decode and its 144 flops
    * - acf_line_stage, acf_out_merge
      - no submodule or parameter, so they need a width parameter
 
