@@ -17,15 +17,14 @@ module acf_set_mem
     output logic        [      WORDS-1:0][BANKS-1:0] mem_nonzero
 );
 
-  localparam int unsigned QUARTER_W = $clog2(BANKS) - LANE_IDX_W;
+  localparam int unsigned BANK_IDX_W = $clog2(BANKS);
+  localparam int unsigned QUARTER_W = BANK_IDX_W - LANE_IDX_W;
   localparam int unsigned READ_WORD_W = ISSUE_IDX_W - QUARTER_W;
 
   // The lanes read a group of adjacent banks, and every word has its index in a bank write
-  if (BANKS < 2 * LANES || BANKS != (1 << $clog2(
-          BANKS
-      )) || WORDS > (1 << SET_BANK_WORD_W)) begin : g_shape_check
+  if (BANKS < 2 * LANES || BANKS != (1 << BANK_IDX_W) || WORDS > (1 << SET_BANK_WORD_W)) begin : g_shape_check
     $error(
-        "acf_set_mem expects a power of two of at least 2 * LANES banks and 2^SET_BANK_WORD_W words at most"
+        "acf_set_mem expects 2^BANK_IDX_W banks, at least 2 * LANES, and 2^SET_BANK_WORD_W words at most"
     );
   end
 

@@ -27,14 +27,13 @@ module acf_set_write
     output bank_write_t [       MEMS-1:0][    BANKS-1:0] mem_write
 );
 
-  localparam int unsigned QUARTER_W = $clog2(BANKS) - LANE_IDX_W;
+  localparam int unsigned BANK_IDX_W = $clog2(BANKS);
+  localparam int unsigned QUARTER_W = BANK_IDX_W - LANE_IDX_W;
 
   // The lanes write a group of adjacent banks, and every memory has a select value
-  if (BANKS < 2 * LANES || BANKS != (1 << $clog2(
-          BANKS
-      )) || MEMS > (1 << SET_SEL_W)) begin : g_shape_check
+  if (BANKS < 2 * LANES || BANKS != (1 << BANK_IDX_W) || MEMS > (1 << SET_SEL_W)) begin : g_shape_check
     $error(
-        "acf_set_write expects a power of two of at least 2 * LANES banks and 2^SET_SEL_W memories at most"
+        "acf_set_write expects 2^BANK_IDX_W banks, at least 2 * LANES, and 2^SET_SEL_W memories at most"
     );
   end
 
