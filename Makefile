@@ -39,6 +39,8 @@ SYN_ILM_CELLS ?= 40000
 # Units kept as logic models whatever their size, because an extracted timing
 # model takes one timing search per input bit and the flip map has 42,633
 SYN_ILM_UNITS ?= acf_flip_map
+# Endpoints that the flat timing searches to list the worst register groups
+SYN_FLAT_ENDPOINTS ?= 100000
 SYN_ENV := UNIT_LIST=syn/acf_synth.f ACF_ASAP7_MACROS=1
 RTL_FILES := $(shell grep -v '^-' $(RTL_LIST))
 
@@ -76,6 +78,35 @@ PNR_UTIL_acf_dec_lane := 25
 
 # Place the RAM macros by script, because the macro placer did not finish
 PNR_MACROS_acf_fm_bank := syn/pnr/macro_edge.tcl
+
+# Transmit and receive datapath units, which have no layout yet, smallest first
+# by generic cell count. The slot selection and the transmit gearbox are the two
+# parts of the transmit client adapter. The output merge, the receive client
+# adapter, the aligner and the line stage run at a reduced size, because each is
+# over 40,000 cells whole.
+PNR_UNITS += acf_tx_gearbox acf_slot_select acf_out_merge acf_client_rx acf_frame_aligner \
+  acf_line_stage acf_rx_deframer
+
+# Correct two of the five 256-bit segments of a row pair, because the whole
+# output merge has 69,385 cells
+PNR_PARAMS_acf_out_merge := SEGMENTS 2
+
+# Take one row pair a cycle, because with two the gearbox alone has 47,233 cells
+PNR_PARAMS_acf_client_rx := IN_WORDS 1
+
+# Search 128 offsets, because the search over all 1,280 has about 215,000 cells
+PNR_PARAMS_acf_frame_aligner := OFFSETS 128
+
+# Run 448 bits of the line word, because the whole line stage has 86,703 cells
+PNR_PARAMS_acf_line_stage := WIDTH 448
+
+# Spread the pin-heavy units, which need about 0.15 um of die edge a pin as the
+# units above did, at an estimated 0.3 um^2 a generic cell
+PNR_UTIL_acf_slot_select := 30
+PNR_UTIL_acf_out_merge := 12
+PNR_UTIL_acf_client_rx := 25
+# The deframer holds the scrambler, whose own layout was spread to 15%
+PNR_UTIL_acf_rx_deframer := 15
 
 # Decoding core units and the row tree and column bank of the encoder and
 # generator, smallest first. The units over 40,000 cells are laid out at a
@@ -206,12 +237,16 @@ synth: $(SYN_TIMING) $(SYN_MODELS) $(SYN_TOP_NETLIST)
 	  sta -no_splash -exit syn/top_sta.tcl > $(SYN_DIR)/$(TOP)/sta.log
 	syn/synth_report.py $(SYN_DIR) $(TOP) $(SYN_UNITS)
 
-# Time the whole flat hierarchy at the top, which needs about 20.5 GB
+# Time the whole flat hierarchy at the top, which needs about 20.5 GB, and list
+# the worst slack of each unit instance and register group
 synth-flat: $(SYN_NETLISTS) $(SYN_TOP_NETLIST)
-	$(SYN_ENV) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
+	$(SYN_ENV) UNIT_STA_GROUPS=$(SYN_FLAT_ENDPOINTS) UNIT=$(TOP) UNIT_SYN_DIR=$(SYN_DIR)/$(TOP) UNIT_BOXES="$(SYN_NETLISTS)" \
 	  sta -no_splash -exit syn/unit_sta.tcl > $(SYN_DIR)/$(TOP)/sta_flat.log
 	@grep -h "^unit_sta:" $(SYN_DIR)/$(TOP)/sta_flat.log
 	@sed -n '/^Endpoint/,/^$$/p' $(SYN_DIR)/$(TOP)/sta_flat.log
+	@slack=$$(sed -n 's/^unit_sta: $(TOP), .* worst slack \(-\?[0-9]*\) ps.*/\1/p' $(SYN_DIR)/$(TOP)/sta_flat.log); \
+	if [ -z "$$slack" ]; then echo "synth-flat: no worst slack in the timing log"; exit 1; fi; \
+	if [ $$slack -lt 0 ]; then echo "synth-flat: worst slack $$slack ps is negative"; exit 1; fi
 
 # Map the top with the units as black boxes
 $(SYN_TOP_NETLIST): $(SYN_NETLISTS) $(RTL_FILES) syn/acf_synth.f syn/unit_synth.tcl syn/box_buffers.py
@@ -289,11 +324,23 @@ pnr-%:
 pnr-report:
 	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
 
-# Count the generic gates of one unit at its layout parameters, before the flow
+# Count the generic gates of one unit at the parameters of its layout, which
+# is the measure of the 40,000-cell limit, because the flow maps without ABC
+PNR_COUNT_DIR := $(BUILD_DIR)/pnr_count/$(UNIT)
 pnr-count:
-	@mkdir -p $(BUILD_DIR)/pnr_count/$(UNIT)
-	UNIT=$(UNIT) UNIT_PARAMS="$(PNR_PARAMS_$(UNIT))" UNIT_COUNT_DIR=$(BUILD_DIR)/pnr_count/$(UNIT) \
-	  yosys -q -l $(BUILD_DIR)/pnr_count/$(UNIT)/count.log -c syn/pnr/gate_count.tcl
+	@mkdir -p $(PNR_COUNT_DIR) && rm -f $(PNR_COUNT_DIR)/count.txt
+	@set -- $(PNR_PARAMS_$(UNIT)); params=; \
+	while [ $$# -ge 2 ]; do params="$$params -G $$1=$$2"; shift 2; done; \
+	echo "pnr-count: $(UNIT)$$params"; \
+	yosys -q -l $(PNR_COUNT_DIR)/count.log -p "read_slang -f $(RTL_LIST) $(wildcard syn/$(UNIT).sv) \
+	  --top $(UNIT) --unroll-limit=2000000 $$params; synth -top $(UNIT); \
+	  tee -q -o $(PNR_COUNT_DIR)/count.txt stat"
+	@cells=$$(awk '$$2 == "cells" {count = $$1} END {print count}' $(PNR_COUNT_DIR)/count.txt); \
+	pins=$$(awk '$$1 == "===" {top = ($$2 == "$(UNIT)")} top && $$2 == "port" && $$3 == "bits" {print $$1}' \
+	  $(PNR_COUNT_DIR)/count.txt); \
+	if [ -z "$$cells" ] || [ -z "$$pins" ]; then \
+	  echo "pnr-count: no cell or pin count in $(PNR_COUNT_DIR)/count.txt"; exit 1; fi; \
+	echo "pnr-count: $(UNIT) has $$cells generic cells and $$pins pins"
 
 clean:
 	rm -rf $(BUILD_DIR)
