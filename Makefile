@@ -108,6 +108,36 @@ PNR_UTIL_acf_client_rx := 25
 # The deframer holds the scrambler, whose own layout was spread to 15%
 PNR_UTIL_acf_rx_deframer := 15
 
+# Decoding core units and the row tree and column bank of the encoder and
+# generator, smallest first. The units over 40,000 cells are laid out at a
+# reduced size of their own parameters.
+PNR_UNITS += acf_row_xor_tree_unit acf_col_acc_bank acf_fm_read acf_set_write acf_set_mem \
+  acf_close_store
+
+# Lay out the encoder's parity bank, because the banks of 606 and 640 columns
+# are about 165,000 cells each
+PNR_PARAMS_acf_col_acc_bank := COLUMNS 34 ZERO_UNTIL_LOADED 1
+
+# Keep 16 bits of each 256-bit segment of the flip map's read side
+PNR_PARAMS_acf_fm_read := SEG_W 16
+
+# Keep 3 of the 7 memories, so that the decoded, forward and backward roles can
+# still fall on different ones, and half the banks
+PNR_PARAMS_acf_set_write := MEMS 3 BANKS 32
+
+# Keep half the banks with 4 of their 10 words
+PNR_PARAMS_acf_set_mem := BANKS 32 WORDS 4
+
+# Keep 4 of the 16 entries
+PNR_PARAMS_acf_close_store := DEPTH 4
+
+# Spread the units whose pins stay many at the reduced size: the flip map's
+# read side (2,987 pins, 2,560 of them bank outputs), the write routing (8,547)
+# and the closing store (3,431, of which the 2,560 flip outputs do not shrink)
+PNR_UTIL_acf_fm_read := 10
+PNR_UTIL_acf_set_write := 5
+PNR_UTIL_acf_close_store := 25
+
 # Start the flow serially and without this make's flags, because its
 # floorplan rules fail under -j
 PNR_FLOW := MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk
@@ -302,11 +332,15 @@ pnr-count:
 	@set -- $(PNR_PARAMS_$(UNIT)); params=; \
 	while [ $$# -ge 2 ]; do params="$$params -G $$1=$$2"; shift 2; done; \
 	echo "pnr-count: $(UNIT)$$params"; \
-	yosys -q -l $(PNR_COUNT_DIR)/count.log -p "read_slang -f $(RTL_LIST) --top $(UNIT) \
-	  --unroll-limit=2000000 $$params; synth -top $(UNIT); tee -q -o $(PNR_COUNT_DIR)/count.txt stat"
+	yosys -q -l $(PNR_COUNT_DIR)/count.log -p "read_slang -f $(RTL_LIST) $(wildcard syn/$(UNIT).sv) \
+	  --top $(UNIT) --unroll-limit=2000000 $$params; synth -top $(UNIT); \
+	  tee -q -o $(PNR_COUNT_DIR)/count.txt stat"
 	@cells=$$(awk '$$2 == "cells" {count = $$1} END {print count}' $(PNR_COUNT_DIR)/count.txt); \
-	if [ -z "$$cells" ]; then echo "pnr-count: no cell count in $(PNR_COUNT_DIR)/count.txt"; exit 1; fi; \
-	echo "pnr-count: $(UNIT) has $$cells generic cells"
+	pins=$$(awk '$$1 == "===" {top = ($$2 == "$(UNIT)")} top && $$2 == "port" && $$3 == "bits" {print $$1}' \
+	  $(PNR_COUNT_DIR)/count.txt); \
+	if [ -z "$$cells" ] || [ -z "$$pins" ]; then \
+	  echo "pnr-count: no cell or pin count in $(PNR_COUNT_DIR)/count.txt"; exit 1; fi; \
+	echo "pnr-count: $(UNIT) has $$cells generic cells and $$pins pins"
 
 clean:
 	rm -rf $(BUILD_DIR)
