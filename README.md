@@ -78,7 +78,7 @@ some lines differently), GNU make, ccache and Python 3 with galois and NumPy.
 | `make synth`, `make synth-flat` | Synthesizes every unit with the RAM macros, times each unit and the top over unit models, or the whole flat hierarchy (about 20.5 GB). Outside CI |
 | `make gls` | X check from reset in Icarus and `rx_clean_w2` in Verilator with unit netlists in `tb_top`. Outside CI |
 | `make pnr [UNIT=...]` | Places and routes units with the OpenROAD flow and prints the layout table. Outside CI |
-| `make pnr-count UNIT=...` | Counts the generic gates of one unit at the parameters that `make pnr` gives it, the measure of the 40,000-cell limit. Outside CI |
+| `make pnr-count UNIT=...` | Counts the generic gates and pins of one unit at the parameters that `make pnr` gives it, reading its layout wrapper in `syn/` if it has one, the measure of the 40,000-cell limit. `PNR_PARAMS_<unit>=` counts the full size. Outside CI |
 
 ## Results
 
@@ -113,7 +113,7 @@ figures of the model.
 | Issue | Reason |
 |---|---|
 | Two signals decided a cycle ahead cross units through gates | The early flush reaches about 230 flop D pins through gates, and `ctl_core_w_next` runs from the deframer and aligner flops through the W shadow's load select to the scheduler's slot register, as `rx_srst_next` does. `sched_upd_slot` now leaves the scheduler from a register (`dec_core_w_at_start`). Yosys can merge the window memory's two registered flush copies. The flat timing of commit f1472ea, before `ctl_core_w_next`, met with 174 ps on a path that runs through neither |
-| `make pnr` has not laid out every unit | Thirteen units and submodules are done. acf_lane_read_mux and acf_fm_bank reached detailed routing on the present RTL in their third runs, and their routers were stopped so that `.ci/run` ran without one beside it. acf_scrambler ran out of memory in detailed routing at 8.1 GB. acf_retire_scan, acf_dec_lane, acf_gen_buffer, acf_tx_framer and acf_delay_line were not run on the present RTL, and no unit above 40,000 cells has been laid out, at a reduced size or as its submodules. `doc/signoff.rst`, section Layout, gives each unit's furthest stage and the way to a layout of each large unit |
+| `make pnr` has not laid out every unit | Thirteen units and submodules are done. acf_lane_read_mux and acf_fm_bank reached detailed routing in their third runs, and their routers were stopped so that `.ci/run` ran without one beside it. acf_scrambler ran out of memory in detailed routing at 8.1 GB. acf_retire_scan, acf_dec_lane, acf_gen_buffer, acf_tx_framer and acf_delay_line were not run on the present RTL. Every unit above 40,000 cells except the acceptance now has a way to a layout in the list, none of them run yet: the transmit client adapter split into acf_slot_select and acf_tx_gearbox, the receive client adapter (IN_WORDS 1), aligner (OFFSETS 128), line stage (WIDTH 448), output merge (SEGMENTS 2), acf_rx_deframer at full size, acf_row_xor_tree_unit, acf_col_acc_bank (COLUMNS 34), the flip map's read side acf_fm_read (SEG_W 16), acf_set_write (MEMS 3, BANKS 32), acf_set_mem (BANKS 32, WORDS 4) and acf_close_store (DEPTH 4). acf_accept_group, acf_accept_rank and acf_accept have no lane-count parameter, because the update path's types carry the lane count. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
 | `make gls` has not run the largest units at gate level | The encoder, aligner, syndrome generator, set memories, lanes, acceptance stages, flip map, closing store and output merge have not been swapped into `tb_top`. With thirteen netlists at once Verilator did not finish elaborating `tb_top` in 54 minutes. The gate-level rows predate this release's flush and enable changes |
 | Closing flips that the closing store cannot take are lost | By the specified rule a closing flip refused by the queues is lost when its closing rank reaches the free entries of the 16-entry store (`dec_core_store_full_w2` loses 12 flips as planned). No other test loses one. A row that holds a stored flip is counted as uncorrectable |
