@@ -508,7 +508,10 @@ stops the writes.
 The frame counter of every output frame is compared with the counter of the
 previous output frame plus one. Three mismatches in a row declare loss of
 multiframe, and one match clears it. The first frame after lock only sets the
-reference.
+reference. The comparison is made at the receive boundary of the frame, so
+loss of multiframe is entered and left at that boundary (section Shadow
+copies), and the BDI of the transmitted overhead follows it from there with the
+same delay as it follows the aligner state.
 
 ``m_client_tdest`` of a slot follows the channelization decided for its frame
 at word 3, and ``m_client_tuser`` is the flag of the frame that holds the

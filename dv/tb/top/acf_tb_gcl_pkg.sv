@@ -220,13 +220,13 @@ package acf_tb_gcl_pkg;
     endtask
   endclass
 
-  // Replay the receive GCC FIFO with the writes moved by a delay from their specified
-  // cycles (byte n in D(f, 1) + GCC_WRITE_LAT + n). A write finds the FIFO full when
-  // 512 bytes were written and not yet taken before its cycle, and a take in the same
-  // cycle does not make room. Returns 0 when a take finds no byte.
+  // Replay the receive GCC FIFO with byte n of a frame written in D(f, 1) + GCC_WRITE_LAT + n.
+  // A write finds the FIFO full when 512 bytes were written and not yet taken before its
+  // cycle, and a take in the same cycle does not make room. Returns 0 when a take finds no
+  // byte.
   function automatic bit replay_gcc_fifo(const ref gcc_frame_t frames[$],
                                          const ref logic [7:0] bytes[$], const ref int taken[$],
-                                         input int delay, output logic [7:0] delivered[$],
+                                         output logic [7:0] delivered[$],
                                          output count_step_t drops[$]);
     longint write_cycle[$];
     int write_index[$];
@@ -237,7 +237,7 @@ package acf_tb_gcl_pkg;
     drops.delete();
     foreach (frames[f])
     for (int n = 0; n < frames[f].count; n++) begin
-      write_cycle.push_back(frames[f].cycle + GCC_WRITE_LAT + n + delay);
+      write_cycle.push_back(frames[f].cycle + GCC_WRITE_LAT + n);
       write_index.push_back(frames[f].first + n);
     end
 

@@ -42,14 +42,8 @@ package acf_tb_mon_pkg;
   localparam logic [31:0] MON_COUNTER_MAX = 32'hFFFF_FFFF;
 
   // Cycles from the event of each counter to the first read that shows it, as the
-  // interface specification gives them (section Counter and interrupt timing)
-  localparam int SHOW_CORR = 1;
-  localparam int SHOW_FRAME_END = 1;
-  localparam int SHOW_DEFERRED = 2;
-  localparam int SHOW_LOF = 6;
-  localparam int SHOW_GCC_DROP = 2;
-  localparam int SHOW_BEI = 5;
-  localparam int SHOW_PRBS = 5;
+  // interface specification gives them (section Counter and interrupt timing). The receive
+  // ones come with the receive environment.
   localparam int SHOW_UNDERRUN = 2;
   localparam int SHOW_TX_DROP = 2;
   localparam int MON_SHOW[MON_COUNTERS] = '{

@@ -32,7 +32,19 @@ package acf_tb_rx_pkg;
   localparam int PORT_LAT_LIMIT = 64;
   localparam int MARKER_GOOD_CHUNKS = 8;
   localparam int RX_RING = 8;
-  localparam int COUNTER_DELAY_MAX = 32;
+  // First read that shows a receive counter event, in cycles after the model cycle of the
+  // event (interface specification, section Counter and interrupt timing). The model steps
+  // sit at D(f, k) for the decoder output, at L(m) for loss of frame, at D(f, 0) for BEI, at
+  // the write cycle for a GCC drop and at the line word for the PRBS checker.
+  localparam int SHOW_CORR = 1;
+  localparam int SHOW_FRAME_END = 1;
+  localparam int SHOW_DEFERRED = 2;
+  localparam int SHOW_LOF = 6;
+  localparam int SHOW_GCC_DROP = 2;
+  localparam int SHOW_BEI = RX_BOUNDARY_LAT + 3;
+  localparam int SHOW_PRBS = 5;
+  // The model gives the deferred lanes of an acceptance cycle in the cycle after it
+  localparam int MODEL_DEFERRED_LAG = 1;
   localparam int NO_DELAY = -1000;
   localparam int REPORT_LIMIT = 8;
   localparam int RESIDUAL_BITS_MAX = CLIENT_W / 4;
@@ -216,6 +228,7 @@ package acf_tb_rx_pkg;
     int frame_word;
     int frame_start[int];
     int frame_offset[int];
+    int counter_at[int];
 
     function new(tb_vif_t vif_in, acf_tx_model tx_model, int seed);
       vif = vif_in;
@@ -248,6 +261,7 @@ package acf_tb_rx_pkg;
         frame_word = 0;
         frame_start[frame_counter] = cycle;
         frame_offset[frame_counter] = channel.offset;
+        counter_at[cycle] = frame_counter;
         marker_cycles.push_back(cycle);
       end else if (frame_counter >= 0) begin
         frame_word++;
@@ -479,10 +493,18 @@ package acf_tb_rx_pkg;
     client_record_t clients[$];
     client_record_t history[$];
     bit keep_history;
-    // Output frames whose counter may carry line errors, by block
-    bit counter_unsure[int];
+    // Receive start and offset of every block, by lock and block number, by which its words
+    // are timed. The frame counter is no key, because TX_SRST reuses it and receive bypass
+    // can leave line errors in it.
+    longint block_rx_start[longint];
+    int block_offset[longint];
+    // Output frames in receive bypass whose counter breaks the sequence, by lock and block
+    bit bypass_out_of_sequence[longint];
+    // Delivered words for which the last transmit frame with their counter is another frame
+    int counter_lookup_misses;
+    // Loss of multiframe at the receive boundary of the frame that decides it
     count_step_t lomf_changes[$];
-    bit lomf_before;
+    bit lomf_now;
     gcc_expect_t gcc[$];
     logic [7:0] gcc_all[$];
     int gcc_groups;
@@ -512,7 +534,8 @@ package acf_tb_rx_pkg;
       align_shadow = ALIGN_CFG_RESET;
       started = 1'b0;
       srst_before = 1'b0;
-      lomf_before = 1'b0;
+      lomf_now = 1'b0;
+      counter_lookup_misses = 0;
       keep_history = 1'b0;
       gcc_groups = 0;
       open_group = 0;
@@ -561,6 +584,55 @@ package acf_tb_rx_pkg;
       $display("tb_top: %0d predicted words from cycle %0d on dropped, caught in flight by a receive reset",
                clients.size() - kept.size(), cycle + 1);
       clients = kept;
+    endfunction
+
+    static function longint block_key(int lock, int block);
+      return (longint'(lock) << 32) | longint'(unsigned'(block));
+    endfunction
+
+    // Cycle in which rx_line_data carries word 0 of the frame of a delivered word, and the
+    // line offset of that frame
+    function bit frame_rx_start(client_record_t record, output longint start, output int offset);
+      longint key;
+      key = block_key(record.lock, record.frame);
+      start = -1;
+      offset = 0;
+      if (!block_rx_start.exists(key)) return 1'b0;
+      start = block_rx_start[key];
+      offset = block_offset[key];
+      return 1'b1;
+    endfunction
+
+    // Cycle in which rx_line_data carries the first bit of a delivered word
+    function bit word_rx_cycle(client_record_t record, output longint rx_cycle, output int offset);
+      longint start;
+      int first;
+      rx_cycle = -1;
+      if (!frame_rx_start(record, start, offset)) return 1'b0;
+      first = OH_BITS + CLIENT_W * record.slot;
+      rx_cycle = start + first / int'(INFO_W) +
+          (offset + line_bit_of(first % int'(INFO_W))) / int'(LINE_W);
+      return 1'b1;
+    endfunction
+
+    // Judge the frame counter of a frame at its start, as the deframer compares it with the
+    // frame before, and place a change of loss of multiframe at the frame's receive boundary
+    function void judge_multiframe(longint cycle);
+      acf_deframer_model deframer;
+      bit lomf_next;
+      bit in_sequence;
+      deframer = model.deframer;
+      in_sequence = deframer.frame_counter == deframer.reference + 1;
+      lomf_next = lomf_now;
+      if (deframer.have_reference) begin
+        if (in_sequence) lomf_next = 1'b0;
+        else if (deframer.mismatch_run + 1 >= LOMF_RUN) lomf_next = 1'b1;
+      end
+      bypass_out_of_sequence[block_key(deframer.lock_count, deframer.block)] =
+          deframer.frame_bypass && deframer.have_reference && !in_sequence;
+      if (lomf_next == lomf_now) return;
+      lomf_changes.push_back('{cycle: cycle + RX_BOUNDARY_LAT, amount: longint'(lomf_next)});
+      lomf_now = lomf_next;
     endfunction
 
     // One receive cycle: shadows, aligner, core, deframer
@@ -619,13 +691,23 @@ package acf_tb_rx_pkg;
         core_flushes.push_back(flush);
       end
 
+      // Note where each block starts on rx_line_data
+      if (in.pair.valid && in.pair.sof && model.core.raw_active) begin
+        block_rx_start[block_key(model.deframer.lock_count, model.core.raw_block)] =
+            cycle - ALIGN_LAT;
+        block_offset[block_key(model.deframer.lock_count, model.core.raw_block)] = aligner.offset;
+      end
+
       // A frame cut in the same cycle as its GCC field arrived is cut as well
       if (model.deframer.gcc_frames != gcc_before) take_gcc(cycle, lock_before);
       if (model.deframer.lock_count != lock_before && open_group != 0) cut_frame();
-      if (model.deframer.lomf != lomf_before) begin
-        lomf_changes.push_back('{cycle: cycle, amount: longint'(model.deframer.lomf)});
-        lomf_before = model.deframer.lomf;
+
+      // A new lock or a receive reset starts the multiframe state again
+      if (model.deframer.lock_count != lock_before && lomf_now) begin
+        lomf_changes.push_back('{cycle: cycle, amount: 0});
+        lomf_now = 1'b0;
       end
+      if (out.word.valid && out.word.sof && model.deframer.in_frame) judge_multiframe(cycle);
       if (model.deframer.lock_count != lock_before && model.deframer.cut_pairs != 0)
         $display("tb_top: output frame of block %0d cut in cycle %0d after %0d row pairs",
                  model.deframer.block, cycle, model.deframer.cut_pairs);
@@ -659,10 +741,13 @@ package acf_tb_rx_pkg;
 
       // Client words, received BEI at row pair 0, finished frames
       for (int i = clients_before; i < model.deframer.clients.size(); i++) begin
-        // Receive bypass leaves the line errors in the frame counter, by which the
-        // scoreboard finds the frame on the line, so trust such a counter only in sequence
-        counter_unsure[model.deframer.clients[i].frame] = model.deframer.frame_bypass &&
-            model.deframer.clients[i].counter != model.deframer.reference + 1;
+        longint start;
+        int offset;
+        int counter;
+        counter = int'(model.deframer.clients[i].counter);
+        if (frame_rx_start(model.deframer.clients[i], start, offset) &&
+            line.frame_start.exists(counter) && longint'(line.frame_start[counter]) != start)
+          counter_lookup_misses++;
         clients.push_back(model.deframer.clients[i]);
         if (keep_history) history.push_back(model.deframer.clients[i]);
       end
@@ -672,7 +757,13 @@ package acf_tb_rx_pkg;
         bei.push_back('{cycle: model.deframer.bei_records[i].cycle,
                         amount: longint'(model.deframer.bei_records[i].bei)});
       model.deframer.bei_records.delete();
-      if (model.deframer.frames.size() != frames_before) open_group = 0;
+      if (model.deframer.frames.size() != frames_before) begin
+        open_group = 0;
+        report.check(model.deframer.frames[$].lomf == lomf_now, $sformatf(
+                     "cycle %0d: the model decides loss of multiframe %0d at the end of frame %0d, %0d at its start",
+                     cycle, model.deframer.frames[$].lomf, model.deframer.frames[$].counter,
+                     lomf_now));
+      end
     endfunction
   endclass
 
@@ -697,7 +788,7 @@ package acf_tb_rx_pkg;
     int latency_low;
     int latency_high;
     int latency_wrong;
-    int latency_unsure;
+    int latency_untimed;
     int latency_high_cycle;
     int latency_by_slot[int];
     int latency_w;
@@ -759,24 +850,14 @@ package acf_tb_rx_pkg;
 
     // Latency from the first bit on rx_line_data to the word on m_client
     function void measure(client_record_t expected, int cycle);
-      int counter;
-      int first;
-      int start;
+      longint rx_cycle;
       int offset;
       int latency;
-      int rx_cycle;
-      counter = int'(expected.counter);
-      if (predictor.counter_unsure.exists(expected.frame) && predictor.counter_unsure[expected.frame]) begin
-        latency_unsure++;
+      if (!predictor.word_rx_cycle(expected, rx_cycle, offset)) begin
+        latency_untimed++;
         return;
       end
-      if (!line.frame_start.exists(counter)) return;
-      start = line.frame_start[counter];
-      offset = line.frame_offset[counter];
-      first = OH_BITS + CLIENT_W * expected.slot;
-      rx_cycle = start + first / int'(INFO_W) +
-          (offset + line_bit_of(first % int'(INFO_W))) / int'(LINE_W);
-      latency = cycle - rx_cycle;
+      latency = cycle - int'(rx_cycle);
       if (latency < latency_low) latency_low = latency;
       if (latency > latency_high) begin
         latency_high = latency;
@@ -785,9 +866,13 @@ package acf_tb_rx_pkg;
       latency_by_slot[expected.slot] = latency;
       if (check_latency && latency != port_latency(latency_w, expected.slot, offset)) begin
         latency_wrong++;
-        if (latency_wrong <= 2)
+        if (latency_wrong <= 2) begin
           $display("tb_top: FAIL slot %0d of frame %0d: latency %0d, expected %0d", expected.slot,
-                   counter, latency, port_latency(latency_w, expected.slot, offset));
+                   expected.counter, latency, port_latency(latency_w, expected.slot, offset));
+          record_failure(cycle, $sformatf("latency %0d", port_latency(latency_w, expected.slot,
+                                                                       offset)), $sformatf(
+                         "latency %0d", latency));
+        end
       end
     endfunction
 
@@ -907,7 +992,6 @@ package acf_tb_rx_pkg;
     bit gcc_drops_allowed;
     logic [31:0] counter_reads[logic [11:0]][$];
     int counter_cycles[logic [11:0]][$];
-    int counter_delays[string][$];
 
     function new(acf_tb_env env_in, int seed, string name);
       env = env_in;
@@ -1039,82 +1123,50 @@ package acf_tb_rx_pkg;
       return total;
     endfunction
 
-    // Check the reads of one counter against the model with one pipeline delay for all of them.
-    // The steps sit at the model cycle of the event, so a counter can lag them but never lead.
-    function void check_counter(string name, logic [11:0] addr, const ref count_step_t steps[$]);
-      int matching[$];
+    // Check the reads of one counter against the model steps, each shown by the first read
+    // that comes show cycles or more after the step
+    function void check_counter(string name, logic [11:0] addr, const ref count_step_t steps[$],
+                                input int show);
+      int wrong;
       string values;
-      counter_delays[name] = matching;
       if (!counter_reads.exists(addr) || counter_reads[addr].size() < 2) begin
         env.report.check(1'b0, $sformatf("%s read fewer than twice", name));
         return;
       end
 
-      // Collect every delay that explains all the reads
-      for (int delay = 0; delay <= COUNTER_DELAY_MAX; delay++) begin
-        bit ok;
-        ok = 1'b1;
-        for (int i = 1; i < counter_reads[addr].size(); i++)
-        ok &= longint'(counter_reads[addr][i]) == sum_between(
-            steps, counter_cycles[addr][i-1] - delay, counter_cycles[addr][i] - delay);
-        if (ok) matching.push_back(delay);
-      end
-      counter_delays[name] = matching;
-
+      // Compare every read with the steps since the read before
+      wrong = 0;
       values = "";
-      for (int i = 1; i < counter_reads[addr].size(); i++)
-      values = {
-        values,
-        $sformatf(
-            " %0d/%0d",
-            sum_between(
-                steps, counter_cycles[addr][i-1], counter_cycles[addr][i]
-            ),
-            counter_reads[addr][i]
-        )
-      };
-      env.report.check(matching.size() != 0, $sformatf(
-                       "%s reads differ from the model at every delay of 0..%0d (model/read):%s",
-                       name, COUNTER_DELAY_MAX, values));
-      if (matching.size() == 0) begin
-        scoreboard.record_failure(longint'(counter_cycles[addr][$]), $sformatf(
-                                  "%s model/read%s", name, values), "see the reads");
-      end else begin
-        env.report.note($sformatf(
-                        "%s matches the model (model/read:%s), counted %0d to %0d cycles after the model event",
-                        name, values, matching[0], matching[$]));
+      for (int i = 1; i < counter_reads[addr].size(); i++) begin
+        longint expected;
+        expected = sum_between(steps, counter_cycles[addr][i-1] - show, counter_cycles[addr][i] - show);
+        values = {values, $sformatf(" %0d/%0d", expected, counter_reads[addr][i])};
+        if (longint'(counter_reads[addr][i]) == expected) continue;
+        wrong++;
+        if (wrong == 1)
+          scoreboard.record_failure(longint'(counter_cycles[addr][i]), $sformatf(
+                                    "%s read %0d with events shown %0d cycles later", name,
+                                    expected, show), $sformatf("%0d", counter_reads[addr][i]));
       end
+      env.report.check(wrong == 0, $sformatf(
+                       "%s: %0d of %0d reads differ from the model with events shown %0d cycles later (model/read):%s",
+                       name, wrong, counter_reads[addr].size() - 1, show, values));
+      if (wrong == 0)
+        env.report.note($sformatf("%s matches the model with events shown %0d cycles later (model/read:%s)",
+                                  name, show, values));
     endfunction
 
-    // Require a delay that two counters share, for counts made in the same cycle
-    function void check_same_delay(string first, string second);
-      int first_delays[$];
-      int second_delays[$];
-      bit shared;
-      if (!counter_delays.exists(first) || !counter_delays.exists(second)) return;
-      first_delays = counter_delays[first];
-      second_delays = counter_delays[second];
-      if (first_delays.size() == 0 || second_delays.size() == 0) return;
-      shared = 1'b0;
-      foreach (first_delays[i]) foreach (second_delays[k]) shared |= first_delays[i] == second_delays[k];
-      env.report.check(shared, $sformatf(
-                       "%s (delay %0d to %0d) and %s (delay %0d to %0d) match the model at no common delay",
-                       first, first_delays[0], first_delays[$], second, second_delays[0],
-                       second_delays[$]));
-    endfunction
-
-    // RX_FRAMES counts a frame in the cycle its uncorrectable count goes to UNCORR
+    // Receive counters against the model
     function void check_counters();
       count_step_t gcc_drops[$];
-      check_counter("CORR_ONES", REG_CORR_ONES, predictor.corr_ones);
-      check_counter("CORR_ZEROS", REG_CORR_ZEROS, predictor.corr_zeros);
-      check_counter("UNCORR", REG_UNCORR, predictor.uncorr);
-      check_counter("DEFERRED", REG_DEFERRED, predictor.deferred);
-      check_counter("RX_FRAMES", REG_RX_FRAMES, predictor.frames_out);
-      check_counter("BEI_ACC", REG_BEI_ACC, predictor.bei);
-      check_counter("LOF_EVENTS", REG_LOF_EVENTS, predictor.aligner.lof_events);
-      if (!gcc_drops_allowed) check_counter("GCC_DROP", REG_GCC_DROP, gcc_drops);
-      check_same_delay("RX_FRAMES", "UNCORR");
+      check_counter("CORR_ONES", REG_CORR_ONES, predictor.corr_ones, SHOW_CORR);
+      check_counter("CORR_ZEROS", REG_CORR_ZEROS, predictor.corr_zeros, SHOW_CORR);
+      check_counter("UNCORR", REG_UNCORR, predictor.uncorr, SHOW_FRAME_END);
+      check_counter("DEFERRED", REG_DEFERRED, predictor.deferred, SHOW_DEFERRED - MODEL_DEFERRED_LAG);
+      check_counter("RX_FRAMES", REG_RX_FRAMES, predictor.frames_out, SHOW_FRAME_END);
+      check_counter("BEI_ACC", REG_BEI_ACC, predictor.bei, SHOW_BEI);
+      check_counter("LOF_EVENTS", REG_LOF_EVENTS, predictor.aligner.lof_events, SHOW_LOF);
+      if (!gcc_drops_allowed) check_counter("GCC_DROP", REG_GCC_DROP, gcc_drops, SHOW_GCC_DROP);
     endfunction
 
     // Client words out against client words in, channel by channel

@@ -3,11 +3,13 @@
   localparam int CATCHUP_GAIN = 18;
   localparam int SETTLE_MARGIN = 4;
   localparam int MODE_POLL_FRAMES = 2;
+  localparam int EPOCH_TEST_W = 4;
 
   acf_tb_top_scenario step;
   int highest_w;
   bit words_intact;
   longint srst_cycles[$];
+  int feedback_lomf_frames;
 
   function automatic void init_e2e_tests();
     step = top_env.scenario;
@@ -127,7 +129,8 @@
     return in_frame;
   endfunction
 
-  // BDI from the model: out of frame, in receive reset or in loss of multiframe
+  // BDI from the model: out of frame, in receive reset or in loss of multiframe, which
+  // changes at the receive boundary of the frame that decides it
   function automatic bit model_bdi(longint cycle);
     longint left;
     bit lomf;
@@ -137,18 +140,8 @@
     return !model_in_frame(cycle, left) || lomf;
   endfunction
 
-  // The specification gives no latency from the counter comparison to loss of multiframe,
-  // so BDI may take either value within a frame of a change of the model's multiframe state
-  function automatic bit near_lomf_change(longint cycle);
-    foreach (rx_env.predictor.lomf_changes[i])
-    if (rx_env.predictor.lomf_changes[i].cycle >= cycle - FRAME_WORDS &&
-        rx_env.predictor.lomf_changes[i].cycle <= cycle + FRAME_WORDS)
-      return 1'b1;
-    return 1'b0;
-  endfunction
-
   function automatic bit bdi_matches(bit bdi, longint cycle);
-    return bdi == model_bdi(cycle) || near_lomf_change(cycle);
+    return bdi == model_bdi(cycle);
   endfunction
 
   // Uncorrectable count of the last model frame output since the receiver last left frame
@@ -204,13 +197,16 @@
                      "BDI and BEI of %0d transmit frames match the receive model at no single delay, first mismatch at zero delay in the frame at cycle %0d",
                      env.scoreboard.feedback.size(),
                      first_bad < 0 ? -1 : env.scoreboard.feedback[first_bad].cycle));
+    feedback_lomf_frames = 0;
     if (found != NO_DELAY) begin
-      int loose;
-      loose = 0;
-      foreach (env.scoreboard.feedback[f])
-      if (near_lomf_change(longint'(env.scoreboard.feedback[f].cycle - found))) loose++;
-      env.report.note($sformatf("BDI and BEI of %0d transmit frames follow the receive model %0d cycles before the frame start, BDI of %0d free near a change of loss of multiframe",
-                                env.scoreboard.feedback.size(), found, loose));
+      foreach (env.scoreboard.feedback[f]) begin
+        longint at;
+        longint left;
+        at = longint'(env.scoreboard.feedback[f].cycle - found);
+        if (model_bdi(at) && model_in_frame(at, left)) feedback_lomf_frames++;
+      end
+      env.report.note($sformatf("BDI and BEI of %0d transmit frames follow the receive model %0d cycles before the frame start, BDI set by loss of multiframe alone in %0d",
+                                env.scoreboard.feedback.size(), found, feedback_lomf_frames));
     end else begin
       report_feedback_miss(ends, counts);
     end
@@ -395,20 +391,25 @@
     wrong = 0;
     foreach (rx_env.predictor.history[i]) begin
       client_record_t record;
-      int counter;
-      int first;
-      int rx_cycle;
+      longint rx_cycle;
+      int offset;
       int latency;
       record = rx_env.predictor.history[i];
-      counter = int'(record.counter);
-      if (!line.frame_start.exists(counter)) continue;
-      first = OH_BITS + CLIENT_W * record.slot;
-      rx_cycle = line.frame_start[counter] + first / int'(INFO_W) +
-          (line.frame_offset[counter] + line_bit_of(first % int'(INFO_W))) / int'(LINE_W);
-      latency = int'(record.cycle) - rx_cycle;
+      if (!rx_env.predictor.word_rx_cycle(record, rx_cycle, offset)) begin
+        wrong++;
+        continue;
+      end
+      latency = int'(record.cycle - rx_cycle);
       if (latency < low) low = latency;
       if (latency > high) high = latency;
-      if (latency != port_latency(w, record.slot, line.frame_offset[counter])) wrong++;
+      if (latency != port_latency(w, record.slot, offset)) begin
+        wrong++;
+        if (wrong <= 2)
+          rx_env.scoreboard.record_failure(record.cycle, $sformatf(
+                                           "slot %0d of frame %0d after %0d cycles", record.slot,
+                                           record.counter, port_latency(w, record.slot, offset)),
+                                           $sformatf("%0d cycles", latency));
+      end
     end
     env.report.check(rx_env.predictor.history.size() > 0 && wrong == 0, $sformatf(
                      "%0d of %0d delivered words off the steady latency", wrong,
@@ -845,6 +846,134 @@
     env.report.note($sformatf("%0d steps over %0d frames", steps, total));
   endtask
 
+  // Restart the transmitter so that frame 0 of the next epoch starts where the marker of
+  // frame count of this epoch was due, which keeps the receiver in frame
+  task automatic restart_on_marker(int count, int release_lead);
+    int marker;
+    int write_cycle;
+    int read_cycle;
+    logic [31:0] value;
+    marker = env.log.t0_online + FRAME_WORDS * count;
+    if (vif.cycle + 4 > marker - release_lead - 8)
+      env.abort($sformatf("cycle %0d: too late to restart at the marker in cycle %0d", vif.cycle,
+                          marker));
+    wait_until_cycle(marker - release_lead - 8);
+    env.ctrl[CTRL_TX_SRST] = 1'b1;
+    ctrl_write_read(env.ctrl, -1, reg_status, write_cycle, value, read_cycle);
+    wait_until_cycle(marker - release_lead - 2);
+    env.log.t0_online = -1;
+    env.ctrl[CTRL_TX_SRST] = 1'b0;
+    ctrl_write_read(env.ctrl, -1, reg_status, write_cycle, value, read_cycle);
+    wait_frame_zero();
+    env.report.check(env.log.t0_online == marker, $sformatf(
+                     "frame 0 after the restart in cycle %0d, marker due in %0d",
+                     env.log.t0_online, marker));
+    env.report.note($sformatf("cycle %0d: transmitter restarted after %0d frames, frame 0 in cycle %0d",
+                              write_cycle, count, env.log.t0_online));
+  endtask
+
+  // Every delivered word came from the transmitted frame that starts its own block, also where
+  // the last transmitted frame with its counter was another one at the time of its output
+  function automatic void check_epoch_lookup();
+    int wrong;
+    int bypassed;
+    wrong = 0;
+    bypassed = 0;
+    foreach (rx_env.predictor.history[i]) begin
+      client_record_t record;
+      longint start;
+      int offset;
+      record = rx_env.predictor.history[i];
+      if (rx_env.predictor.bypass_out_of_sequence[acf_rx_predictor::block_key(record.lock,
+                                                                              record.frame)])
+        bypassed++;
+      if (rx_env.predictor.frame_rx_start(record, start, offset) &&
+          line.counter_at.exists(int'(start)) && line.counter_at[int'(start)] == int'(record.counter) &&
+          offset == line.channel.offset)
+        continue;
+      wrong++;
+      if (wrong <= 2)
+        rx_env.scoreboard.record_failure(record.cycle, $sformatf(
+                                         "slot %0d from transmit frame %0d", record.slot,
+                                         record.counter), $sformatf(
+                                         "block start in cycle %0d at offset %0d", start, offset));
+    end
+    env.report.check(wrong == 0, $sformatf(
+                     "%0d of %0d delivered words timed from a block that starts at no transmit frame of their counter",
+                     wrong, rx_env.predictor.history.size()));
+    env.report.check(rx_env.predictor.counter_lookup_misses > 0, $sformatf(
+                     "no delivered word whose counter names a frame of a later epoch, %0d words",
+                     rx_env.predictor.history.size()));
+    env.report.check(bypassed > 0, "no word of a bypassed frame with its counter out of sequence");
+    env.report.note($sformatf(
+                    "%0d delivered words timed by their block, %0d of them with a counter that names a later frame, %0d from bypassed frames out of sequence",
+                    rx_env.predictor.history.size(), rx_env.predictor.counter_lookup_misses,
+                    bypassed));
+  endfunction
+
+  // Transmit epochs shorter than W, kept on the marker grid so that the receiver stays in
+  // frame: three one-frame epochs that declare loss of multiframe, then epochs of two frames
+  // and one frame in receive bypass
+  task automatic test_rx_short_epochs();
+    int release_write;
+    int release_lead;
+    int rises;
+    watchdog_cycles = 80 * FRAME_WORDS;
+    read_header();
+    if (step.randomize() with {
+          w == EPOCH_TEST_W;
+          ratio_code == 0;
+          high_ratio == 0;
+          burst_length == 0;
+          gcc_overflow == 0;
+          tx_bypass == 0;
+          rx_bypass == 0;
+          reset_kind == RESET_NONE;
+        } == 0)
+      env.abort("scenario constraints failed");
+    start_top(step);
+    words_intact = 1'b0;
+    rx_env.scoreboard.check_latency = 1'b1;
+    rx_env.predictor.keep_history = 1'b1;
+    settle(2, EPOCH_TEST_W + 8);
+
+    // Measure the lead of frame 0 over the release of TX_SRST
+    release_write = -1;
+    foreach (env.log.apb[i])
+      if (env.log.apb[i].write && env.log.apb[i].addr == REG_CTRL &&
+          env.log.apb[i].cycle < env.log.t0_online)
+        release_write = env.log.apb[i].cycle;
+    release_lead = env.log.t0_online - release_write;
+    env.report.note($sformatf("frame 0 follows the TX_SRST release by %0d cycles", release_lead));
+
+    // Three one-frame epochs
+    restart_on_marker((vif.cycle - env.log.t0_online) / FRAME_WORDS + 2, release_lead);
+    repeat (3) restart_on_marker(1, release_lead);
+    settle(EPOCH_TEST_W + 3, EPOCH_TEST_W + 10);
+
+    // Epochs of two frames and one frame in receive bypass
+    step.rx_bypass = 1'b1;
+    env.apb.write(REG_RX_CFG, rx_cfg_of(step));
+    settle(2, 8);
+    restart_on_marker((vif.cycle - env.log.t0_online) / FRAME_WORDS + 2, release_lead);
+    restart_on_marker(2, release_lead);
+    restart_on_marker(1, release_lead);
+    settle(EPOCH_TEST_W + 3, EPOCH_TEST_W + 10);
+    step.rx_bypass = 1'b0;
+    env.apb.write(REG_RX_CFG, rx_cfg_of(step));
+    settle(2, 8);
+
+    // Ports, counters, latency of every word, and BDI against loss of multiframe
+    finish_top(2);
+    check_history_latency(EPOCH_TEST_W);
+    check_epoch_lookup();
+    rises = 0;
+    foreach (rx_env.predictor.lomf_changes[i]) if (rx_env.predictor.lomf_changes[i].amount != 0) rises++;
+    env.report.check(rises > 0 && feedback_lomf_frames > 0, $sformatf(
+                     "loss of multiframe entered %0d times, BDI sent for it alone in %0d frames",
+                     rises, feedback_lomf_frames));
+  endtask
+
   // Run an end-to-end test of the whole block by name, returning zero for an unknown name
   task automatic run_e2e_test(string name, output bit found);
     found = 1'b1;
@@ -870,6 +999,7 @@
       "rx_steps_4x100g": test_rx_steps_4x100g();
       "rx_random_steps": test_rx_random(1'b0);
       "rx_random_resets": test_rx_random(1'b1);
+      "rx_short_epochs": test_rx_short_epochs();
       default: found = 1'b0;
     endcase
   endtask

@@ -3,7 +3,6 @@
   localparam int GL_WINDOW = 2;
   localparam int GCC_PHASES = 4;
   localparam int GCC_PHASE_FRAMES = 4;
-  localparam int FIFO_DELAY_MAX = 12;
   localparam int LOOP_SWITCHES = 3;
   localparam int SWITCH_PHASE_MIN = 20;
   localparam int SWITCH_PHASE_SPAN = 260;
@@ -278,87 +277,34 @@
     return int'(word[OH_BEI_LSB+:OH_BEI_W] ^ env.model.scramble_mask[0][OH_BEI_LSB+:OH_BEI_W]);
   endfunction
 
-  // Check the reads of GCC_DROP against a list of drops, at one counter delay
-  function automatic bit drop_reads_match(const ref count_step_t drops[$], output int found);
-    found = -1;
-    for (int delay = 0; delay <= COUNTER_DELAY_MAX && found < 0; delay++) begin
-      bit ok;
-      ok = 1'b1;
-      for (int i = 1; i < rx_env.counter_reads[REG_GCC_DROP].size(); i++)
-        ok &= longint'(rx_env.counter_reads[REG_GCC_DROP][i]) == acf_tb_rx_env::sum_between(
-            drops, rx_env.counter_cycles[REG_GCC_DROP][i-1] - delay,
-            rx_env.counter_cycles[REG_GCC_DROP][i] - delay);
-      if (ok) found = delay;
-    end
-    return found >= 0;
-  endfunction
-
-  // Replay the receive GCC FIFO against m_gcc and GCC_DROP
+  // Replay the receive GCC FIFO with its writes at the specified cycles against m_gcc, and
+  // GCC_DROP against the drops of the replay
   function automatic void check_gcc_fifo();
     logic [7:0] delivered[$];
     count_step_t drops[$];
-    int consistent[$];
-    int best_delay;
-    int best_prefix;
-    int counter_delay;
-    int chosen;
-    string values;
-    best_delay = 0;
-    best_prefix = -1;
-    for (int delay = 0; delay <= FIFO_DELAY_MAX; delay++) begin
-      bit ok;
-      int prefix;
-      ok = replay_gcc_fifo(gcc_frames_out, gcc_frame_bytes, gcc_taken_cycles, delay, delivered,
-                           drops);
-      prefix = 0;
-      while (prefix < delivered.size() && prefix < gcc_taken_bytes.size() &&
-             delivered[prefix] == gcc_taken_bytes[prefix])
-        prefix++;
-      if (ok && prefix == delivered.size() && prefix == gcc_taken_bytes.size())
-        consistent.push_back(delay);
-      if (prefix > best_prefix) begin
-        best_prefix = prefix;
-        best_delay  = delay;
-      end
-    end
-    values = "";
-    foreach (consistent[i]) values = {values, $sformatf(" %0d", consistent[i])};
-    env.report.check(consistent.size() != 0, $sformatf(
-                     "no write delay of the 512-byte GCC FIFO explains m_gcc, best %0d keeps %0d of %0d bytes",
-                     best_delay, best_prefix, gcc_taken_bytes.size()));
-    if (consistent.size() == 0) begin
-      void'(replay_gcc_fifo(gcc_frames_out, gcc_frame_bytes, gcc_taken_cycles, best_delay,
-                            delivered, drops));
-      if (best_prefix < gcc_taken_bytes.size())
-        rx_env.scoreboard.record_failure(gcc_taken_cycles[best_prefix], $sformatf(
-                                         "m_gcc %02h", best_prefix < delivered.size() ?
-                                         delivered[best_prefix] : 8'h0), $sformatf(
-                                         "m_gcc %02h", gcc_taken_bytes[best_prefix]));
-      return;
-    end
-    env.report.note($sformatf("GCC FIFO writes that explain m_gcc: specified write cycle plus%s",
-                              values));
-
-    // Count the drops of the first delay whose reads match
-    chosen = -1;
-    foreach (consistent[i]) begin
-      void'(replay_gcc_fifo(gcc_frames_out, gcc_frame_bytes, gcc_taken_cycles, consistent[i],
-                            delivered, drops));
-      if (chosen < 0 && drop_reads_match(drops, counter_delay)) chosen = consistent[i];
-    end
-    env.report.check(chosen >= 0, "GCC_DROP reads match the drops of no FIFO replay");
-    if (chosen < 0) begin
-      void'(replay_gcc_fifo(gcc_frames_out, gcc_frame_bytes, gcc_taken_cycles, consistent[0],
-                            delivered, drops));
-      rx_env.check_counter("GCC_DROP", REG_GCC_DROP, drops);
-      return;
-    end
-    void'(replay_gcc_fifo(gcc_frames_out, gcc_frame_bytes, gcc_taken_cycles, chosen, delivered,
-                          drops));
+    bit ok;
+    int same;
+    ok = replay_gcc_fifo(gcc_frames_out, gcc_frame_bytes, gcc_taken_cycles, delivered, drops);
+    same = 0;
+    while (same < delivered.size() && same < gcc_taken_bytes.size() &&
+           delivered[same] == gcc_taken_bytes[same])
+      same++;
+    env.report.check(ok && same == delivered.size() && same == gcc_taken_bytes.size(), $sformatf(
+                     "m_gcc follows the 512-byte FIFO with writes at D(f, 1) + %0d + n for %0d of %0d bytes, the replay delivers %0d%s",
+                     GCC_WRITE_LAT, same, gcc_taken_bytes.size(), delivered.size(),
+                     ok ? "" : " and runs empty on a take"));
+    if (same < gcc_taken_bytes.size())
+      rx_env.scoreboard.record_failure(gcc_taken_cycles[same], $sformatf(
+                                       "m_gcc %02h", same < delivered.size() ? delivered[same] : 8'h0),
+                                       $sformatf("m_gcc %02h", gcc_taken_bytes[same]));
+    else if (same < delivered.size())
+      rx_env.scoreboard.record_failure(vif.cycle, $sformatf("m_gcc %02h", delivered[same]),
+                                       "no byte");
     env.report.check(drops.size() != 0, "no received GCC byte found the FIFO full");
+    rx_env.check_counter("GCC_DROP", REG_GCC_DROP, drops, SHOW_GCC_DROP);
     env.report.note($sformatf(
-                    "GCC FIFO: %0d bytes in the output frames, %0d delivered in order, %0d dropped, GCC_DROP matches %0d cycles after the write",
-                    gcc_frame_bytes.size(), delivered.size(), drops.size(), counter_delay));
+                    "GCC FIFO: %0d bytes in the output frames, %0d delivered in order, %0d dropped",
+                    gcc_frame_bytes.size(), delivered.size(), drops.size()));
   endfunction
 
   // The bytes of the output frames are the s_gcc stream, independent of the model
@@ -826,7 +772,7 @@
     foreach (output_starts[i])
       if (output_starts[i].bei != 0)
         steps.push_back('{cycle: output_starts[i].cycle, amount: output_starts[i].bei});
-    rx_env.check_counter("BEI_ACC", REG_BEI_ACC, steps);
+    rx_env.check_counter("BEI_ACC", REG_BEI_ACC, steps, SHOW_BEI);
 
     // Interrupt bit 8 for a nonzero BEI since the last clear
     wrong = 0;
@@ -835,7 +781,8 @@
       bit expected;
       expected = 1'b0;
       foreach (steps[s])
-        if (steps[s].cycle > previous_clear && steps[s].cycle <= feedback_polls[p].irq_cycle)
+        if (steps[s].cycle + SHOW_BEI > previous_clear &&
+            steps[s].cycle + SHOW_BEI <= feedback_polls[p].irq_cycle)
           expected = 1'b1;
       if (feedback_polls[p].irq_status[irq_bit["BEI"]] != expected) begin
         wrong++;
@@ -887,19 +834,17 @@
                               checked, loop_nonzero, far_nonzero));
   endfunction
 
-  // STATUS.RX_BDI against the received BDI, and its interrupt on each rise
+  // STATUS.RX_BDI against the received BDI, and its interrupt on each rise. Both take the BDI
+  // of a frame at its receive boundary and show it from B(f) + 3, well before the poll.
   function automatic void check_bdi_readback();
     int eligible;
-    int same_current;
-    int same_previous;
+    int same;
     int highs;
     int lows;
     int wrong;
-    bit use_current;
     int index[$];
     eligible = 0;
-    same_current = 0;
-    same_previous = 0;
+    same = 0;
     highs = 0;
     lows = 0;
     foreach (feedback_polls[p]) begin
@@ -912,16 +857,20 @@
       index[p] = i;
       status = feedback_polls[p].status[status_rx_bdi];
       eligible++;
-      if (status == output_starts[i].bdi) same_current++;
-      if (status == output_starts[i-1].bdi) same_previous++;
+      if (status == output_starts[i].bdi) begin
+        same++;
+      end else if (eligible - same <= 2) begin
+        rx_env.scoreboard.record_failure(feedback_polls[p].status_cycle, $sformatf(
+                                         "STATUS.RX_BDI %0d of the frame output from cycle %0d",
+                                         output_starts[i].bdi, output_starts[i].cycle), $sformatf(
+                                         "0x%08h", feedback_polls[p].status));
+      end
       if (status) highs++;
       else lows++;
     end
-    use_current = same_current == eligible;
-    env.report.check(eligible > 0 && (same_current == eligible || same_previous == eligible),
-                     $sformatf(
-                     "STATUS.RX_BDI follows the BDI of the frame being output in %0d and of the frame before in %0d of %0d polls",
-                     same_current, same_previous, eligible));
+    env.report.check(eligible > 0 && same == eligible, $sformatf(
+                     "STATUS.RX_BDI follows the BDI of the frame being output in %0d of %0d polls",
+                     same, eligible));
     env.report.check(highs > 0 && lows > 0, $sformatf(
                      "STATUS.RX_BDI high in %0d and low in %0d far-end polls, expected both", highs,
                      lows));
@@ -932,11 +881,8 @@
       bit now;
       bit earlier;
       if (p == 0 || index[p] < 0 || index[p-1] != index[p] - 1) continue;
-      if (!use_current && (index[p] < 2 ||
-          output_starts[index[p]-2].cycle != output_starts[index[p]-1].cycle - FRAME_WORDS))
-        continue;
-      now = use_current ? output_starts[index[p]].bdi : output_starts[index[p]-1].bdi;
-      earlier = use_current ? output_starts[index[p]-1].bdi : output_starts[index[p]-2].bdi;
+      now = output_starts[index[p]].bdi;
+      earlier = output_starts[index[p]-1].bdi;
       if (feedback_polls[p].irq_status[irq_bit["BDI"]] != (now && !earlier)) begin
         wrong++;
         if (wrong <= 2)
@@ -946,8 +892,8 @@
       end
     end
     env.report.check(wrong == 0, $sformatf("IRQ_STATUS BDI bit wrong in %0d polls", wrong));
-    env.report.note($sformatf("RX_BDI: %0d polls, high in %0d, follows the frame %s", eligible,
-                              highs, use_current ? "being output" : "before"));
+    env.report.note($sformatf("RX_BDI: %0d polls, high in %0d, follows the frame being output",
+                              eligible, highs));
   endfunction
 
   // BEI through the line loop, then BDI and BEI from a far end, with the local
@@ -1003,11 +949,11 @@
     // Receive side against the model
     drain_receive();
     rx_env.check_ports();
-    rx_env.check_counter("CORR_ONES", REG_CORR_ONES, rx_env.predictor.corr_ones);
-    rx_env.check_counter("CORR_ZEROS", REG_CORR_ZEROS, rx_env.predictor.corr_zeros);
-    rx_env.check_counter("UNCORR", REG_UNCORR, rx_env.predictor.uncorr);
-    rx_env.check_counter("RX_FRAMES", REG_RX_FRAMES, rx_env.predictor.frames_out);
-    rx_env.check_counter("LOF_EVENTS", REG_LOF_EVENTS, rx_env.predictor.aligner.lof_events);
+    rx_env.check_counter("CORR_ONES", REG_CORR_ONES, rx_env.predictor.corr_ones, SHOW_CORR);
+    rx_env.check_counter("CORR_ZEROS", REG_CORR_ZEROS, rx_env.predictor.corr_zeros, SHOW_CORR);
+    rx_env.check_counter("UNCORR", REG_UNCORR, rx_env.predictor.uncorr, SHOW_FRAME_END);
+    rx_env.check_counter("RX_FRAMES", REG_RX_FRAMES, rx_env.predictor.frames_out, SHOW_FRAME_END);
+    rx_env.check_counter("LOF_EVENTS", REG_LOF_EVENTS, rx_env.predictor.aligner.lof_events, SHOW_LOF);
     env.report.check(rx_env.predictor.uncorr_frames > 0 &&
                      rx_env.predictor.aligner.lof_events.size() > 0, $sformatf(
                      "the model saw %0d uncorrectable frames and %0d losses of frame, expected both",

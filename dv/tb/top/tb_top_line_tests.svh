@@ -1116,7 +1116,7 @@
                      prbs_flips, line_origin, stop_frame, expected_flips,
                      prbs_flip_cycles.size() != 0 ? prbs_flip_cycles[0] : -1, line_origin,
                      prbs_start));
-    rx_env.check_counter("PRBS_ERR", REG_PRBS_ERR, prbs_checks);
+    rx_env.check_counter("PRBS_ERR", REG_PRBS_ERR, prbs_checks, SHOW_PRBS);
     env.report.note($sformatf("%0d flips on the line, PRBS_ERR total %0d, bench checker %0d",
                               prbs_flips, read_total(REG_PRBS_ERR),
                               acf_tb_rx_env::sum_between(prbs_checks,

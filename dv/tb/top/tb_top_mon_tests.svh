@@ -220,7 +220,7 @@
     logic [7:0] delivered[$];
     bit ok;
     int same;
-    ok = replay_gcc_fifo(mon_gcc_frames, mon_gcc_bytes, mon_gcc_taken, 0, delivered, drops);
+    ok = replay_gcc_fifo(mon_gcc_frames, mon_gcc_bytes, mon_gcc_taken, delivered, drops);
     env.report.check(ok, "m_gcc handed over a byte that the FIFO model does not hold");
     same = 0;
     while (same < delivered.size() && same < mon_gcc_taken_bytes.size() &&

@@ -718,9 +718,9 @@
     env.report.note($sformatf(
                     "receive latency at the ports %0d..%0d cycles, limit W x 320 + 64 = %0d",
                     board.latency_low, board.latency_high, 320 * board.latency_w + PORT_LAT_LIMIT));
-    if (board.latency_unsure != 0)
-      env.report.note($sformatf("%0d client words of bypassed frames with a counter out of sequence not timed",
-                                board.latency_unsure));
+    env.report.check(board.latency_untimed == 0, $sformatf(
+                     "%0d delivered words from a block whose start on rx_line_data the model did not note",
+                     board.latency_untimed));
     env.report.check(board.latency_high <= 320 * board.latency_w + PORT_LAT_LIMIT, $sformatf(
                      "receive latency %0d in cycle %0d above W x 320 + 64 = %0d",
                      board.latency_high, board.latency_high_cycle,
