@@ -881,11 +881,13 @@
     bypassed = 0;
     foreach (rx_env.predictor.history[i]) begin
       client_record_t record;
+      longint key;
       longint start;
       int offset;
       record = rx_env.predictor.history[i];
-      if (rx_env.predictor.bypass_out_of_sequence[acf_rx_predictor::block_key(record.lock,
-                                                                              record.frame)])
+      key = acf_rx_predictor::block_key(record.lock, record.frame);
+      if (rx_env.predictor.bypass_out_of_sequence.exists(key) &&
+          rx_env.predictor.bypass_out_of_sequence[key])
         bypassed++;
       if (rx_env.predictor.frame_rx_start(record, start, offset) &&
           line.counter_at.exists(int'(start)) && line.counter_at[int'(start)] == int'(record.counter) &&
