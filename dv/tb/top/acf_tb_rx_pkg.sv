@@ -1096,12 +1096,17 @@ package acf_tb_rx_pkg;
       join_none
     endtask
 
+    // Keep a counter read for the final comparison
+    function void note_counter_read(logic [11:0] addr, logic [31:0] value, int cycle);
+      counter_reads[addr].push_back(value);
+      counter_cycles[addr].push_back(cycle);
+    endfunction
+
     // Read a receive counter and keep the value for the final comparison
     task read_counter(logic [11:0] addr);
       logic [31:0] value;
       env.apb.read(addr, value);
-      counter_reads[addr].push_back(value);
-      counter_cycles[addr].push_back(env.log.apb[$].cycle);
+      note_counter_read(addr, value, env.log.apb[$].cycle);
     endtask
 
     task read_counters();

@@ -40,6 +40,8 @@
   int suppressed_words;
   feedback_poll_t feedback_polls[$];
   int far_switch_cycle;
+  int edge_reads_bei;
+  int edge_reads_frames;
 
   // Follow the receive model after each of its steps
   task automatic watch_model();
@@ -728,11 +730,35 @@
     check_feedback();
   endtask
 
-  // Read STATUS, IRQ_STATUS and BEI_ACC once per output frame, clearing the BDI and BEI bits
+  // Read a receive counter in a chosen cycle and keep the value for the final comparison
+  task automatic read_counter_at(logic [11:0] addr, longint target);
+    logic [31:0] value;
+    int cycle;
+    mon_bus.access_at(1'b0, addr, 32'h0, int'(target), value, cycle);
+    rx_env.note_counter_read(addr, value, cycle);
+  endtask
+
+  // Read STATUS, IRQ_STATUS and BEI_ACC once per output frame, clearing the BDI and BEI bits.
+  // BEI_ACC is also read in the cycle before or the cycle in which it shows the frame's BEI,
+  // and RX_FRAMES in the cycle before or the cycle in which it shows the frame's end, so that
+  // a count one cycle early or late fails.
   task automatic poll_feedback(int count);
-    repeat (count) begin
+    longint start;
+    start = rx_env.predictor.frame_starts.size() != 0 ? rx_env.predictor.frame_starts[$] : -1;
+    for (int p = 0; p < count; p++) begin
       feedback_poll_t poll;
-      wait_output_frames(1, 4 * FRAME_WORDS);
+      int stop;
+      stop = vif.cycle + 4 * FRAME_WORDS;
+      while ((rx_env.predictor.frame_starts.size() == 0 || rx_env.predictor.frame_starts[$] <= start) &&
+             vif.cycle < stop)
+        @(negedge vif.clk);
+      env.report.check(rx_env.predictor.frame_starts.size() != 0 &&
+                       rx_env.predictor.frame_starts[$] > start, $sformatf(
+                       "cycle %0d: no output frame started for the poll", vif.cycle));
+      start = rx_env.predictor.frame_starts[$];
+      read_counter_at(REG_BEI_ACC, start + SHOW_BEI - 1 + p % 2);
+      if (p % 2 == 1 && rx_env.predictor.bei.size() != 0 && rx_env.predictor.bei[$].cycle == start)
+        edge_reads_bei++;
       wait_output_phase(POLL_PHASE);
       env.apb.read(REG_STATUS, poll.status);
       poll.status_cycle = last_access();
@@ -742,6 +768,10 @@
       poll.clear_cycle = last_access();
       rx_env.read_counter(REG_BEI_ACC);
       feedback_polls.push_back(poll);
+      read_counter_at(REG_RX_FRAMES, start + FRAME_WORDS - 1 + SHOW_FRAME_END - 1 + p % 2);
+      if (p % 2 == 1 && rx_env.predictor.frame_ends.size() != 0 &&
+          rx_env.predictor.frame_ends[$] == start + FRAME_WORDS - 1)
+        edge_reads_frames++;
     end
   endtask
 
@@ -960,6 +990,9 @@
                      rx_env.predictor.uncorr_frames, rx_env.predictor.aligner.lof_events.size()));
     check_bei_readback(first_clear);
     check_bdi_readback();
+    env.report.check(edge_reads_bei > 0 && edge_reads_frames > 0, $sformatf(
+                     "%0d BEI_ACC and %0d RX_FRAMES reads in the first cycle that shows their event",
+                     edge_reads_bei, edge_reads_frames));
 
     // Local loss of frame and uncorrectable counts in the transmitted overhead
     env.tx_finish();
@@ -976,6 +1009,9 @@
     loop_filter = 1'b0;
     suppressed_words = 0;
     far_switch_cycle = 1 << 30;
+    edge_reads_bei = 0;
+    edge_reads_frames = 0;
+    mon_bus = new(vif, env.log, env.report);
     fork
       far_end.run();
       drive_ready_pattern();
