@@ -226,15 +226,22 @@ $(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl
 
 # Check unit netlists for X out of reset in Icarus, and run a top-level test in
 # Verilator with the netlists of GLS_TOP_UNITS in the RTL top at once, outside
-# CI. The units over 30,000 cells are checked for X only, because with them the
+# CI. The units over 30,000 cells go into the top one at a time
+# (GLS_STEPS=each GLS_EACH_UNITS=...), because with several of them the
 # top-level testbench did not finish building here.
 GLS_TOP_UNITS ?= acf_ctl acf_iter_sched acf_out_seq acf_block_table acf_retire_scan \
   acf_lane_read_mux acf_syn_queue acf_gen_buffer
 GLS_UNITS ?= $(GLS_TOP_UNITS) acf_tx_framer acf_client_rx acf_rx_deframer acf_client_tx \
   acf_line_stage acf_fm_bank acf_delay_line
-gls: $(foreach unit,$(GLS_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
+GLS_STEPS ?= x top
+GLS_EACH_UNITS ?=
+# Repeated netlists, each compiled once into a library for all its instances
+GLS_HIER ?= acf_dec_lane acf_set_mem acf_fm_bank
+GLS_PARAMS := $(foreach unit,$(SYN_UNITS),$(addprefix $(unit):,$(SYN_PARAMS_$(unit))))
+gls: $(foreach unit,$(GLS_UNITS) $(GLS_EACH_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
 	BUILD_DIR=$(BUILD_DIR)/gls SYN_DIR=$(SYN_DIR) GLS_UNITS="$(GLS_UNITS)" \
-	  GLS_TOP_UNITS="$(GLS_TOP_UNITS)" JOBS=$(JOBS) dv/scripts/run_gls.sh
+	  GLS_TOP_UNITS="$(GLS_TOP_UNITS)" GLS_STEPS="$(GLS_STEPS)" GLS_EACH_UNITS="$(GLS_EACH_UNITS)" \
+	  GLS_HIER="$(GLS_HIER)" GLS_PARAMS="$(GLS_PARAMS)" JOBS=$(JOBS) dv/scripts/run_gls.sh
 
 # Place and route units with the OpenROAD flow, each in its own folder
 pnr: $(addprefix pnr-,$(PNR_RUN))

@@ -47,8 +47,24 @@ def main():
 
     # Refuse a check list that names a port the netlist lacks
     for name in known + low + high:
-        if names.get(name, ("input",))[0] != "output":
+        if names.get(name.split("[")[0], ("input",))[0] != "output":
             sys.exit(f"gls_xcheck_tb: {args.unit} has no output {name}")
+
+    # Resolve msb in a bit select such as valid[msb] or sof[msb-1]
+    def resolve(name):
+        base, bracket, select = name.partition("[")
+        if not bracket:
+            return name
+        msb = names[base][1] - 1
+        bits = []
+        for bound in select.rstrip("]").split(":"):
+            terms = bound.replace("msb", str(msb)).split("-")
+            bits.append(str(int(terms[0]) - sum(int(term) for term in terms[1:])))
+        return f"{base}[{':'.join(bits)}]"
+
+    known = [resolve(name) for name in known]
+    low = [resolve(name) for name in low]
+    high = [resolve(name) for name in high]
     if "clk" not in names or "rst_n" not in names:
         sys.exit(f"gls_xcheck_tb: {args.unit} has no clk or rst_n")
 

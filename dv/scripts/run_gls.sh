@@ -11,6 +11,8 @@ test=${GLS_TEST:-rx_clean_w2}
 units=${GLS_UNITS:?GLS_UNITS names the units to check}
 top_units=${GLS_TOP_UNITS:-$units}
 steps=${GLS_STEPS:-x top}
+hier_modules=${GLS_HIER:-}
+mapped_params=${GLS_PARAMS:-}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 ram_model=dv/tb/gls/fakeram7_256x256.v
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -45,6 +47,22 @@ known[acf_delay_line]="delay_buffer_valid delay_buffer_load"
 known[acf_out_merge]="window_ctl_corr_ones window_ctl_corr_zeros window_ctl_adjusting core_ctl_uncorr_valid core_ctl_uncorr_count"
 low[acf_out_merge]="core_ctl_uncorr_valid"
 known[acf_fm_bank]="bank_state bank_inflight bank_ram_en bank_ram_we"
+known[acf_stc_encoder]="encoder_line_word[msb:msb-1]"
+low[acf_stc_encoder]="encoder_line_word[msb]"
+known[acf_frame_aligner]="align_gen_primer align_ctl_state align_ctl_in_frame align_ctl_lof_event"
+low[acf_frame_aligner]="align_gen_primer align_ctl_in_frame align_ctl_lof_event"
+known[acf_syn_gen]="gen_upd_write[msb] gen_sched_write_next gen_sched_block_start"
+low[acf_syn_gen]="gen_upd_write[msb] gen_sched_block_start"
+known[acf_set_mem]="mem_nonzero mem_read_data"
+low[acf_set_mem]="mem_nonzero"
+known[acf_dec_lane]="lane_out_valid"
+low[acf_dec_lane]="lane_out_valid"
+known[acf_accept_group]="group_rank_valid_q1"
+low[acf_accept_group]="group_rank_valid_q1"
+known[acf_accept_rank]="rank_accept_valid_q2"
+low[acf_accept_rank]="rank_accept_valid_q2"
+known[acf_flip_map]="window_upd_fm_state map_inflight map_ram_en map_ram_we"
+known[acf_close_store]="window_upd_cs_free window_upd_cs_rows window_upd_cs_set"
 
 # Write Verilator models of the cells from the Liberty files, since Verilator
 # does not take the user-defined primitives of the PDK's Verilog models
@@ -64,14 +82,24 @@ if [[ ! -s $cell_models ]]; then
   yosys -q -s "$script" || { echo "run_gls: cell models failed"; exit 1; }
 fi
 
-verilator_flags=(--binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+netlist_flags=(-Wno-fatal --x-assign unique --x-initial unique
   -O2 --output-split 20000 --unroll-count 1 --unroll-stmts 1 --output-groups 0
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
 if command -v ccache > /dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build_dir")/ccache}
   export CCACHE_NOHASHDIR=1
-  verilator_flags+=(-MAKEFLAGS "OBJCACHE=ccache")
+  netlist_flags+=(-MAKEFLAGS "OBJCACHE=ccache")
 fi
+verilator_flags=(--binary --timing --assert "${netlist_flags[@]}")
+
+# Box netlists that a unit netlist instantiates, mapped on their own
+boxes_of() {
+  local module
+  for module in $(grep -oE '^  acf_[a-z0-9_]+ ' "$1" | sort -u); do
+    echo "$syn_dir/$module/${module}_syn.v"
+  done
+}
+
 test_args=$(awk -v name="$test" '$1 == name {for (i = 4; i <= NF; i++) printf "%s ", $i}' dv/tests/tests.txt)
 [[ -n "$test_args" ]] || { echo "run_gls: no test $test in the list"; exit 1; }
 
@@ -80,8 +108,9 @@ x_check() {
   local unit=$1 netlist=$2 dir=$3
   python3 dv/scripts/gls_xcheck_tb.py --netlist "$netlist" --unit "$unit" --known "${known[$unit]}" \
     --low "${low[$unit]:-}" --high "${high[$unit]:-}" --out "$dir/tb_x.v" || return 2
-  local models=("$cells"/*RVT*.v "$cells/empty.v")
-  grep -q "^ *fakeram7_256x256 " "$netlist" && models+=("$ram_model")
+  local boxes=($(boxes_of "$netlist"))
+  local models=("${boxes[@]}" "$cells"/*RVT*.v "$cells/empty.v")
+  grep -q "^ *fakeram7_256x256 " "$netlist" "${boxes[@]}" && models+=("$ram_model")
   iverilog -g2012 -s tb_gls_x -o "$dir/tb_x.vvp" "$dir/tb_x.v" "$netlist" "${models[@]}" \
     > "$dir/x_build.log" 2>&1 || return 2
   timeout 1800 vvp -n "$dir/tb_x.vvp" > "$dir/x_run.log" 2>&1 || return 2
@@ -124,13 +153,52 @@ for unit in ${units_x-$units}; do
   echo "$unit xcheck $verdict $((SECONDS - started))" >> "$results"
 done
 
+# Instance names of a module in the RTL
+instances_of() {
+  awk -v module="$1" '$1 == module {want = 1}
+    want && match($0, /u_[a-z0-9_]+ \(/) {print substr($0, RSTART, RLENGTH - 2); want = 0}' \
+    $(grep -v '^-' rtl/acf.f) | sort -u
+}
+
+# Resident memory of a process and all its descendants, in kB
+tree_rss() {
+  ps -e -o pid=,ppid=,rss= | awk -v root="$1" '{parent[$1] = $2; rss[$1] = $3}
+    END {
+      for (pid in parent) {
+        up = pid
+        while (up != root && up in parent && up > 1) up = parent[up]
+        if (up == root) total += rss[pid]
+      }
+      print total + 0
+    }'
+}
+
+# Run a command into a log, keeping its time in measured_seconds and the
+# peak resident memory of its process tree in measured_peak (MB)
+measured() {
+  local log=$1 started=$SECONDS peak=0 rss
+  shift
+  "$@" > "$log" 2>&1 &
+  local pid=$!
+  while kill -0 "$pid" 2> /dev/null; do
+    rss=$(tree_rss "$pid")
+    ((rss > peak)) && peak=$rss
+    sleep 5
+  done
+  wait "$pid"
+  local rc=$?
+  measured_seconds=$((SECONDS - started))
+  measured_peak=$((peak / 1024))
+  return $rc
+}
+
 # Build tb_top with the netlists of the given units in place of their RTL and
 # run the test on it: 0 when it passes, 1 when it fails, 2 when it cannot run
 top_test() {
   local dir=$1
   shift
-  local unit rtl_file netlist
-  local skip=() netlists=() defines=()
+  local unit rtl_file netlist module
+  local skip=() netlists=() defines=() instances=() swapped=("$@")
   mkdir -p "$dir"
   for unit in "$@"; do
     netlist=$syn_dir/$unit/${unit}_syn.v
@@ -141,17 +209,90 @@ top_test() {
     fi
     skip+=("$rtl_file")
     netlists+=("$netlist")
-    [[ $unit == acf_ctl ]] && defines=(+define+ACF_GLS_CTL)
+    module=$(instances_of "$unit")
+    if [[ -z $module ]]; then
+      echo "run_gls: no instance of $unit in the RTL"
+      return 2
+    fi
+    instances+=($module)
+    [[ $unit == acf_ctl ]] && defines+=(+define+ACF_GLS_CTL)
   done
 
-  # Drop the RTL of the units and the checkers bound into them
+  # Add the boxes of the units, mapped on their own
+  for netlist in "${netlists[@]}"; do
+    for module in $(boxes_of "$netlist"); do
+      if [[ ! -s $module ]]; then
+        echo "run_gls: no box netlist $module"
+        return 2
+      fi
+      [[ " ${netlists[*]} " == *" $module "* ]] || netlists+=("$module")
+      swapped+=("$(basename "$module" _syn.v)")
+    done
+  done
+
+  # Compile each netlist of GLS_HIER once, as a library that all its instances
+  # share. Verilator's --hierarchical cannot do this here, because it
+  # elaborates each block with the testbench packages, and their delays are
+  # refused with --timing in a library.
+  local index lib_dir libs=()
+  for module in $hier_modules; do
+    for index in "${!netlists[@]}"; do
+      netlist=${netlists[$index]}
+      grep -q "^module $module(" "$netlist" || continue
+      lib_dir=$build_dir/lib/$module
+      if [[ ! $lib_dir/lib$module.a -nt $netlist ]]; then
+        echo "run_gls: building $module as a library"
+        local lib_files=("$netlist" $(boxes_of "$netlist") "$cell_models")
+        grep -q "^ *fakeram7_256x256 " "${lib_files[@]}" && lib_files+=("$ram_model")
+        rm -rf "$lib_dir"
+        mkdir -p "$lib_dir"
+        if ! measured "$lib_dir/build.log" verilator --cc --build --lib-create "$module" \
+            --top-module "$module" "${netlist_flags[@]}" -j "$jobs" -Mdir "$lib_dir" "${lib_files[@]}"; then
+          echo "run_gls: library $module failed after $measured_seconds s, see $lib_dir/build.log"
+          return 2
+        fi
+        echo "run_gls: library $module built in $measured_seconds s at a peak of $measured_peak MB"
+      fi
+      netlists[$index]=$lib_dir/$module.sv
+      libs+=("$(realpath "$lib_dir/lib$module.a")")
+    done
+  done
+
+  # Declare the parameters that a netlist was mapped with, since the RTL still
+  # overrides them, and stop at elaboration if an override differs
+  local entry name value
+  for entry in $mapped_params; do
+    module=${entry%%:*}
+    name=${entry#*:}
+    value=${name#*=}
+    name=${name%%=*}
+    for index in "${!netlists[@]}"; do
+      netlist=${netlists[$index]}
+      grep -q "^module $module *(" "$netlist" || continue
+      awk -v module="$module" -v name="$name" -v value="$value" '
+        {print}
+        $1 == "module" && ($2 == module || index($2, module "(") == 1) {header = 1}
+        header && /\);[[:space:]]*$/ {
+          printf "  parameter int unsigned %s = %s;\n", name, value
+          printf "  if (%s != %s) $error(\"netlist mapped with %s = %s\");\n", name, value, name, value
+          header = 0
+        }' "$netlist" > "$dir/$(basename "$netlist")"
+      netlists[$index]=$dir/$(basename "$netlist")
+    done
+  done
+
+  # Drop the RTL of the units and the checkers bound into them or reaching
+  # inside them, since the netlists keep no internal signal names
   {
     grep -vxF -f <(printf '%s\n' "${skip[@]}") rtl/acf.f
     printf '%s\n' "${netlists[@]}"
     echo "$cell_models"
     grep -q "^ *fakeram7_256x256 " "${netlists[@]}" && echo "$ram_model"
     while read -r line; do
-      if [[ -f $line ]] && grep -qE "^bind ($(IFS='|'; echo "$*")) " "$line"; then
+      if [[ -f $line ]] && { grep -qE "^bind ($(IFS='|'; echo "${swapped[*]}")) " "$line" ||
+          grep -qE "\<($(IFS='|'; echo "${instances[*]}"))\." "$line"; }; then
+        echo "run_gls: leaving out $line" >&2
+        [[ $line == */acf_syn_inv_bind.sv ]] && defines+=(+define+ACF_GLS_NO_SYN_INV)
         continue
       fi
       [[ "$line" == "-f rtl/acf.f" ]] || echo "$line"
@@ -160,16 +301,16 @@ top_test() {
 
   echo "run_gls: building tb_top with the netlists of $*"
   rm -f "$dir/obj/Vtb_top"
-  if ! verilator "${verilator_flags[@]}" "${defines[@]}" -j "$jobs" --top-module tb_top \
-      -Mdir "$dir/obj" -o Vtb_top -f "$dir/files.f" > "$dir/build.log" 2>&1; then
-    echo "run_gls: build failed, see $dir/build.log"
+  if ! measured "$dir/build.log" verilator "${verilator_flags[@]}" "${defines[@]}" -j "$jobs" \
+      --top-module tb_top -Mdir "$dir/obj" -o Vtb_top -f "$dir/files.f" "${libs[@]}"; then
+    echo "run_gls: build failed after $measured_seconds s at a peak of $measured_peak MB, see $dir/build.log"
     tail -n 10 "$dir/build.log"
     return 2
   fi
-  echo "run_gls: built in $((SECONDS - started)) s, running $test"
+  echo "run_gls: built in $measured_seconds s at a peak of $measured_peak MB, running $test"
   timeout 3600 "$dir/obj/Vtb_top" +verilator+rand+reset+2 $test_args > "$dir/$test.log" 2>&1
   local rc=$?
-  tail -n 2 "$dir/$test.log"
+  grep -E "^tb_top $test: (stored|[0-9]+ passed)" "$dir/$test.log" || tail -n 2 "$dir/$test.log"
   [[ $rc -eq 0 ]] && grep -Eq ': [1-9][0-9]* passed, 0 failed$' "$dir/$test.log" && return 0
   return 1
 }

@@ -144,7 +144,11 @@ module tb_top;
   // Copy the checker counts
   always @(negedge vif.clk) begin
     #(CLOCK_PERIOD * 7 / 32);
+    // make gls leaves out this checker with the set memory netlists, whose
+    // flops it reads by name
+`ifndef ACF_GLS_NO_SYN_INV
     mon_probe.syn_inv_slots = dut.u_dec_core.u_syn_inv_chk.slot_checks;
+`endif
     mon_probe.timing_words = dut.u_rx_timing_chk.words_checked;
   end
 
