@@ -631,8 +631,10 @@ multiplications.
 Gate level
 ==========
 
-The gate-level runs below were made on the RTL before this release's registered
-flush, closing store and enables, and have not been repeated on it.
+The runs of the first table below were made on the RTL before this release's
+registered flush, closing store and enables, and have not been repeated on it.
+The large units were run on the present RTL (see Large units in the top-level
+testbench).
 
 Gate-level checks (``make gls``), with every netlist rebuilt by ``make synth``'s
 unit rule from this RTL. The X check runs 8 cycles in reset and 200 after
@@ -740,6 +742,134 @@ low. The PDK's own model ORs the write data into the old word and drives X when
 not enabled. The X check of ``acf_fm_bank`` also passes with the PDK's model
 (its timing block removed, which Icarus cannot parse), because none of the
 checked outputs depends on the read data.
+
+Large units in the top-level testbench
+--------------------------------------
+
+The large units in the table below were swapped into ``tb_top`` one at a
+time on the present RTL, each with the netlist that ``make synth``'s unit rule
+maps from it, and ``rx_clean_w2`` (seed 21) compared every client word with
+the model. You run one unit this way with::
+
+   make gls GLS_STEPS=each GLS_EACH_UNITS=acf_close_store GLS_HIER="acf_close_store"
+
+A module named in ``GLS_HIER`` is verilated and compiled on its own into a
+library, and every instance of it in ``tb_top`` calls that library, so the 16
+lanes, the 7 set memories and the 80 flip-map banks are each compiled once. The
+closing store and the output merge, which occur once, were built this way too,
+which keeps their verilation apart from that of the testbench. The flip map's
+own netlist is verilated with ``tb_top``, and its banks come from the
+``acf_fm_bank`` library. Verilator's own ``--hierarchical`` option cannot be
+used with ``tb_top``, because it elaborates each block together with the
+testbench packages, and Verilator refuses their delays in a library built with
+``--timing``. The lane is mapped with
+``TAG_W = 6``, so the script declares that parameter on its netlist and stops
+at elaboration if the RTL overrides it with another value.
+
+The script leaves out every checker that is bound into a swapped unit or reads
+its internal signals by name, because the netlists keep no internal names.
+With the set memories, it drops the stored-syndrome checker, so that run will
+report no checked slots (this path has not run yet). With the output sequencer of the first table,
+it drops the window memory checker. The comparison of the client words with
+the model and the receive timing checker at the top are kept for every unit.
+
+Build times and peak memory are those of the whole process tree of each
+build, measured by ``make gls`` with three or four parallel jobs on a shared
+machine. Every run below that passed had 240 checks passed, 0 failed and 5,268
+client word cycles checked. The test itself ran in 13 to 25 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Instances
+     - Library build
+     - ``tb_top`` build
+     - ``rx_clean_w2`` (seed 21)
+   * - acf_dec_lane
+     - 19,946
+     - 16
+     - 71 s, 1.2 GB
+     - 369 s, 3.3 GB
+     - passed
+   * - acf_fm_bank
+     - 11,277 and one RAM macro
+     - 80
+     - 56 s, 1.3 GB
+     - 412 s, 2.9 GB
+     - passed, linked by hand (see below)
+   * - acf_flip_map
+     - 83,405 and 80 banks
+     - 1, banks from the ``acf_fm_bank`` library
+     - none, netlist in ``tb_top``
+     - 770 s, 7.2 GB
+     - passed
+   * - acf_close_store
+     - 124,651
+     - 1
+     - 735 s, 4.7 GB
+     - 312 s, 3.4 GB
+     - passed
+   * - acf_out_merge
+     - 107,705
+     - 1
+     - 403 s, 3.7 GB
+     - 592 s, 3.3 GB
+     - passed
+   * - acf_set_mem
+     - 164,958
+     - 7
+     - stopped at 12.6 GB (see below)
+     - not run
+     - not run
+
+The ``acf_fm_bank`` run stopped at its final link, because the script then
+passed the library by a relative path. With the path fixed, the same objects
+were linked by hand and the test was run on them. The build of the
+``acf_set_mem`` library was stopped after 19 minutes with 90 of its 120 C++
+files compiled, because it had reached about 12.6 GB: Verilator stays resident
+at 3.7 GB while it compiles, and one compiler took 6.1 GB. To run it within
+9 GB, you must verilate and compile in two steps with fewer jobs. The encoder,
+the frame aligner, the syndrome generator and the three acceptance stages were
+not swapped into ``tb_top``, because there was no time left. Each of them can be
+built as a library in the same way, but has more cells than the set memory
+(the ranking stage has 791,775), so each needs a longer build.
+
+The X check from reset (``make gls GLS_STEPS=x GLS_UNITS=...``) ran on the
+large units in the table below, each with the outputs that ``run_gls.sh``
+lists for it. A scratch copy of the lane netlist with its reset pins tied off
+fails the check with 11 errors, and one of the closing store with 10 errors.
+The acceptance cycle (``acf_accept``) is combinational and has no X check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs checked
+     - X check
+   * - acf_dec_lane
+     - ``lane_out_valid``, low in reset
+     - passed
+   * - acf_accept_group
+     - ``group_rank_valid_q1``, low in reset
+     - passed
+   * - acf_close_store
+     - ``window_upd_cs_free``, ``window_upd_cs_rows``, ``window_upd_cs_set``
+     - passed
+   * - acf_out_merge
+     - as in the table above
+     - passed
+   * - acf_set_mem
+     - ``mem_nonzero`` (low in reset), ``mem_read_data``
+     - not run: Icarus had not finished elaborating the netlist after 1,183 s (1.2 GB), and was stopped
+   * - acf_stc_encoder
+     - valid and start-of-frame bits of ``encoder_line_word``, valid low in reset
+     - not run: Icarus had not finished elaborating the netlist after about 9 minutes, and was stopped when the machine ran short of memory
+   * - acf_frame_aligner, acf_syn_gen, acf_flip_map, acf_accept_rank
+     - listed in ``run_gls.sh``
+     - not run, for lack of time
+
 
 Layout
 ======
