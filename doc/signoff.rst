@@ -798,7 +798,7 @@ client word cycles checked. The test itself ran in 13 to 25 s.
      - 80
      - 56 s, 1.3 GB
      - 412 s, 2.9 GB
-     - passed, linked by hand (see below)
+     - passed
    * - acf_flip_map
      - 83,405 and 80 banks
      - 1, banks from the ``acf_fm_bank`` library
@@ -824,9 +824,9 @@ client word cycles checked. The test itself ran in 13 to 25 s.
      - not run
      - not run
 
-The ``acf_fm_bank`` run stopped at its final link, because the script then
-passed the library by a relative path. With the path fixed, the same objects
-were linked by hand and the test was run on them. The build of the
+The first ``acf_fm_bank`` build stopped at its final link, because the script
+then passed the library by a relative path. With the path fixed, ``make gls``
+built it again in 111 s from the cached objects, and the test passed. The build of the
 ``acf_set_mem`` library was stopped after 19 minutes with 90 of its 120 C++
 files compiled, because it had reached about 12.6 GB: Verilator stays resident
 at 3.7 GB while it compiles, and one compiler took 6.1 GB. To run it within
@@ -839,7 +839,8 @@ built as a library in the same way, but has more cells than the set memory
 The X check from reset (``make gls GLS_STEPS=x GLS_UNITS=...``) ran on the
 large units in the table below, each with the outputs that ``run_gls.sh``
 lists for it. A scratch copy of the lane netlist with its reset pins tied off
-fails the check with 11 errors, and one of the closing store with 10 errors.
+fails the check with 11 errors, one of the closing store with 10 errors and
+one of the frame aligner with 856 errors.
 The acceptance cycle (``acf_accept``) is combinational and has no X check.
 
 .. list-table::
@@ -860,13 +861,16 @@ The acceptance cycle (``acf_accept``) is combinational and has no X check.
    * - acf_out_merge
      - as in the table above
      - passed
+   * - acf_frame_aligner
+     - ``align_gen_primer``, ``align_ctl_state``, ``align_ctl_in_frame``, ``align_ctl_lof_event``, all but the state low in reset
+     - passed
    * - acf_set_mem
      - ``mem_nonzero`` (low in reset), ``mem_read_data``
      - not run: Icarus had not finished elaborating the netlist after 1,183 s (1.2 GB), and was stopped
    * - acf_stc_encoder
      - valid and start-of-frame bits of ``encoder_line_word``, valid low in reset
      - not run: Icarus had not finished elaborating the netlist after about 9 minutes, and was stopped when the machine ran short of memory
-   * - acf_frame_aligner, acf_syn_gen, acf_flip_map, acf_accept_rank
+   * - acf_syn_gen, acf_flip_map, acf_accept_rank
      - listed in ``run_gls.sh``
      - not run, for lack of time
 
