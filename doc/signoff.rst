@@ -870,7 +870,10 @@ The acceptance cycle (``acf_accept``) is combinational and has no X check.
    * - acf_stc_encoder
      - valid and start-of-frame bits of ``encoder_line_word``, valid low in reset
      - not run: Icarus had not finished elaborating the netlist after about 9 minutes, and was stopped when the machine ran short of memory
-   * - acf_syn_gen, acf_flip_map, acf_accept_rank
+   * - acf_syn_gen
+     - valid bit of ``gen_upd_write``, ``gen_sched_write_next``, ``gen_sched_block_start``, the first and last low in reset
+     - not run: Icarus had not finished elaborating the netlist after about 7 minutes (2.1 GB), and was stopped
+   * - acf_flip_map, acf_accept_rank
      - listed in ``run_gls.sh``
      - not run, for lack of time
 
