@@ -633,8 +633,10 @@ Gate level
 
 The runs of the first table below were made on the RTL before this release's
 registered flush, closing store and enables, and have not been repeated on it.
-The large units were run on the present RTL (see Large units in the top-level
-testbench).
+The large units were run later, on the RTL before the size parameters of the
+closing store, set memory, output merge and frame aligner and before the flip
+map's read side moved into ``acf_fm_read`` (see Large units in the top-level
+testbench). Those units must be run again on their present RTL.
 
 Gate-level checks (``make gls``), with every netlist rebuilt by ``make synth``'s
 unit rule from this RTL. The X check runs 8 cycles in reset and 200 after
@@ -747,8 +749,8 @@ Large units in the top-level testbench
 --------------------------------------
 
 The large units in the table below were swapped into ``tb_top`` one at a
-time on the present RTL, each with the netlist that ``make synth``'s unit rule
-maps from it, and ``rx_clean_w2`` (seed 21) compared every client word with
+time, each with the netlist that ``make synth``'s unit rule mapped from the
+same RTL, and ``rx_clean_w2`` (seed 21) compared every client word with
 the model. You run one unit this way with::
 
    make gls GLS_STEPS=each GLS_EACH_UNITS=acf_close_store GLS_HIER="acf_close_store"
