@@ -281,10 +281,12 @@ Synthesis
 The whole block meets 3.0 ns at the slow corner before placement. ``make
 synth-flat`` maps every unit on its own with ``make synth``'s unit rule, maps
 the top with the units as black boxes, and then times the flat hierarchy of all
-the netlists at once in OpenSTA: 5,739,211 cells, 524,318 flops and 120 RAM
+the netlists at once in OpenSTA: 5,740,720 cells, 524,318 flops and 120 RAM
 macros, with 174 ps of worst setup slack and no negative slack, on the RTL of
-commit f1472ea (7 minutes and
-20.5 GB for the timing, about 30 minutes for the mapping with four jobs). The
+commit 9003b01 (8 minutes and 20.5 GB for the timing, 18 minutes for the
+mapping with five jobs). A run on the RTL of commit f1472ea, before the
+registered slot state and the size parameters, gave the same worst groups and
+slacks with 5,739,211 cells. The
 inputs and outputs of the top have zero delay, and the asynchronous reset and
 set pins are not timed before placement, because the reset nets are buffered
 only in layout. The run searches the 100,000 worst endpoints and groups them by
@@ -362,13 +364,13 @@ worst slack of its endpoints in the flat timing.
      - Worst slack in the flat timing (ps)
    * - acf_ctl
      - 1
-     - 4,745
+     - 4,767
      - 832
      - 0
      - 605 or more
    * - acf_client_tx
      - 1
-     - 91,878
+     - 92,341
      - 15,492
      - 0
      - 605 or more
@@ -404,7 +406,7 @@ worst slack of its endpoints in the flat timing.
      - 605 or more
    * - acf_iter_sched
      - 1
-     - 549
+     - 565
      - 68
      - 0
      - 605 or more
@@ -524,7 +526,7 @@ worst slack of its endpoints in the flat timing.
      - 566 (``core_ctl_deferred``)
    * - The whole block, flat
      - 1
-     - 5,739,211
+     - 5,740,720
      - 524,318
      - 120
      - 174
