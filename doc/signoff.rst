@@ -1149,8 +1149,8 @@ Continuous integration
 ======================
 
 A clean clone of this release ran ``.ci/run`` with an empty HOME on the 8-core
-machine with nothing heavy beside it, and every check passed in 973 s with
-7,012 s of CPU in its steps.
+machine with nothing heavy beside it, and every check passed in 1,164 s with
+8,836 s of CPU in its steps.
 
 .. list-table::
    :header-rows: 1
@@ -1161,30 +1161,31 @@ machine with nothing heavy beside it, and every check passed in 973 s with
      - CPU (s)
    * - ``make lint``
      - passed
-     - 151
-     - 116
+     - 144
+     - 129
    * - ``make elab``
      - passed
-     - 246
-     - 213
+     - 210
+     - 231
    * - ``make formal``
      - 9 proofs passed
-     - 109
-     - 90
+     - 89
+     - 92
    * - ``make test``
-     - 189 tests passed, none known to fail
-     - 960
-     - 4,928
+     - 195 tests passed, none known to fail
+     - 1,124
+     - 6,295
    * - ``make mutants``
      - 29 of 29 killed
-     - 628
-     - 1,660
+     - 818
+     - 2,083
    * - ``make coverage``
-     - 99.9% of lines, 99.7% of branches, 44 of 44 cover properties and every bin
-     - 4
-     - 4
+     - 99.9% of 2,850 lines, 99.7% of 780 branches, 44 of 44 cover properties and every bin
+     - 6
+     - 6
 
 ``dv/tests/durations.txt`` holds the CPU seconds of each test of this run. The
 last run on 2 cores (``taskset -c 0,1``, 177 tests) passed in 5,132 s. The
-present list has not been timed on 2 cores.
+present list has not been timed on 2 cores. It takes 8,836 s of CPU on 8 cores
+against 10,175 s in that run.
 

@@ -95,9 +95,9 @@ figures of the model.
 | Aligner hold at an input error ratio of 1e-2 | `make test` (`frame_aligner_noisy`), `make regress` (`cn_lock_hold_1e-2`) | 2,000 frames with no bad marker; at the top level 210 frames with 859,410 line errors and no loss of frame | holds lock |
 | W changes 6-2, 2-6, 6-5-6, 4-2-3 and random, end to end | `make test` (`rx_w_change_*`, `rx_bound_w`) | every client word delivered once and bit for bit equal to the model, catch-up at the specified rate | no word lost or duplicated |
 | GCC at 256 bytes a frame with `m_gcc` backpressure | `make test` (`gl_gcc_full`) | 5,610 bytes received, 4,802 delivered in order and 808 dropped and counted, as the FIFO model gives | every byte delivered or counted |
-| Line and branch coverage, cover points | `make coverage` | 99.9% of 2,835 line points and 99.7% of 772 branch points, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason. All 44 cover properties and every covergroup bin hit | 90%, and the test plan's cover points |
-| Tests | `make test`, `make mutants`, `make formal` | 189 tests passed with none flagged as known, 29 of 29 mutants killed, 9 proofs closed | |
-| CI run from a clean clone, empty HOME | `.ci/run` | every check passed in 973 s (16 minutes) with 7,012 s of CPU in its steps, on 8 cores with nothing heavy beside it | about half an hour on 8 cores |
+| Line and branch coverage, cover points | `make coverage` | 99.9% of 2,850 line points and 99.7% of 780 branch points, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason. All 44 cover properties and every covergroup bin hit | 90%, and the test plan's cover points |
+| Tests | `make test`, `make mutants`, `make formal` | 195 tests passed with none flagged as known, 29 of 29 mutants killed, 9 proofs closed | |
+| CI run from a clean clone, empty HOME | `.ci/run` | every check passed in 1,164 s (19 minutes) with 8,836 s of CPU in its steps, on 8 cores with nothing heavy beside it | about half an hour on 8 cores |
 
 ### Synthesis, layout and gate level
 
@@ -126,4 +126,4 @@ figures of the model.
 | A receive boundary in the cycle of an epoch start is not reached by a test | It cannot be reached at the ports. Only full catch-up frames move the boundary against the epochs, by 18 cycles each, so it meets an epoch start after 92 of them in a row, but the latency between W = 2 and W = 6 allows at most 71. Lock, RX_SRST and loss of frame restart the output on time. This is reasoned from the specification's timing and was not shown by a test. `rx_bound_w` loads W two cycles before and after an epoch start, the closest phases that occur, and `dec_core_w_at_start` changes W exactly at each epoch start at the core's ports |
 | The flush sweep over every epoch phase has not been run | `dec_core_flush_sweep_*` in `make regress` (24 tests, about 5 hours of CPU) places both flush kinds in all 320 phases at W = 2 and 6. Only the sweeps over every slot cycle (`dec_core_flush_cycles_*`) have run, and they passed |
 | The PRE_FEC latency and the new rows of requests that meet are not checked to the cycle | The interface specification gives PRE_FEC at B(f) + 1 and the outcome of each pair of requests that can meet, read from the RTL. `rx_bound_pre_fec` reads PRE_FEC only before and within the frame after a run, and the new rows have no test of their own |
-| `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 7,012 s of CPU on 8 cores against 9,114 s then, so it should fit the two-hour limit, but it has not been run |
+| `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 8,836 s of CPU on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
