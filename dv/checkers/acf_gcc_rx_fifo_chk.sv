@@ -41,24 +41,17 @@ module acf_gcc_rx_fifo_chk
     end
   end
 
-  // Choose the byte to follow, freely in the proof and pseudo-randomly in simulation
+  // Choose the byte to follow
   logic pick;
 
-`ifdef FORMAL
-  assign pick = track_pick;
-`else
-  logic [15:0] lfsr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lfsr_q <= 16'hACE1;
-    end else begin
-      lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
-    end
-  end
-
-  assign pick = track_pick & lfsr_q[0];
-`endif
+  acf_track_pick #(
+      .SEED(16'hACE1)
+  ) u_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .track_pick(track_pick),
+      .pick      (pick)
+  );
 
   // Follow one accepted byte and count the bytes ahead of it
   logic                  tracking_q;

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL --top acf_gcc_rx_fifo_formal acf_pkg.sv acf_overhead_pkg.sv acf_gcc_rx_fifo.sv acf_gcc_rx_fifo_chk.sv acf_gcc_rx_fifo_formal.sv
+read_slang -D FORMAL --top acf_gcc_rx_fifo_formal acf_pkg.sv acf_overhead_pkg.sv acf_gcc_rx_fifo.sv acf_track_pick.sv acf_gcc_rx_fifo_chk.sv acf_gcc_rx_fifo_formal.sv
 prep -top acf_gcc_rx_fifo_formal
 async2sync
 
@@ -13,5 +13,6 @@ async2sync
 ../../rtl/pkg/acf_pkg.sv
 ../../rtl/common/acf_overhead_pkg.sv
 ../../rtl/rx/acf_gcc_rx_fifo.sv
+../checkers/acf_track_pick.sv
 ../checkers/acf_gcc_rx_fifo_chk.sv
 acf_gcc_rx_fifo_formal.sv

@@ -7,6 +7,7 @@ dv/checkers/acf_client_rx_chk.sv
 dv/checkers/acf_ctl_chk.sv
 dv/checkers/acf_frame_aligner_chk.sv
 dv/checkers/acf_rx_deframer_chk.sv
+dv/checkers/acf_track_pick.sv
 dv/checkers/acf_gcc_rx_fifo_chk.sv
 dv/tb/rx_deframer/acf_gcc_rx_fifo_bind.sv
 dv/checkers/acf_tx_framer_chk.sv
