@@ -61,6 +61,12 @@ module acf_ctl_chk
   logic [$bits(tx_shadow_t)-1:0] tx_outputs;
   logic [$bits(rx_shadow_t)-1:0] rx_outputs;
 
+  // Keep the mapped words apart from the package decode, so that a fault in it is caught
+  function automatic logic mapped(input logic [APB_ADDR_W-1:0] addr);
+    return addr[1:0] == 2'b00 && addr < APB_ADDR_W'('h080)
+        && addr != APB_ADDR_W'('h02C) && addr != APB_ADDR_W'('h058) && addr != APB_ADDR_W'('h05C);
+  endfunction
+
   assign access = psel & penable & pready;
   assign tx_boundary = client_ctl_frame_end | ctl_tx_srst;
   assign rx_boundary = deframer_ctl_frame_start | ~align_ctl_in_frame | ctl_rx_srst;
@@ -128,7 +134,7 @@ module acf_ctl_chk
   assert property (pslverr |-> access);
 
   a_apb_error_unmapped :
-  assert property (access |-> pslverr == !reg_mapped(paddr));
+  assert property (access |-> pslverr == !mapped(paddr));
 
   a_apb_read_data_idle :
   assert property (!(access && !pwrite && !pslverr) |-> prdata == '0);
