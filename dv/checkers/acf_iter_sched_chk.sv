@@ -169,9 +169,7 @@ module acf_iter_sched_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)
       slot_start && !epoch_start |->
-      int'(sched_upd_slot.slot) < slots_in_epoch(
-      int'(core_ctl_w_in_use)
-  ));
+      int'(sched_upd_slot.slot) < acf_rx_model_pkg::epoch_slots(int'(core_ctl_w_in_use)));
 
   // Sets in the order of the passes table
   assert property (@(posedge clk) disable iff (!rst_n || sched_core_flush)

@@ -55,6 +55,16 @@ package acf_rx_model_pkg;
     return 1'b0;
   endfunction
 
+  // Keep the slot counts apart from the design package, so that a fault in its table is caught
+  function automatic int epoch_slots(int w);
+    case (w)
+      2, 3, 4: return 6;
+      5: return 4;
+      6: return 5;
+      default: return 0;
+    endcase
+  endfunction
+
   typedef logic [FM_SEG_W-1:0] segment_t;
   typedef logic [CHUNK_W-1:0] chunk_t;
   typedef logic [CLIENT_SPAN-1:0] client_span_t;
@@ -1009,7 +1019,7 @@ package acf_rx_model_pkg;
       growth = (w_now == w_before + 1);
       retire_first = oldest_before;
       retire_count = oldest - oldest_before;
-      slot_count = int'(slots_in_epoch(w_now));
+      slot_count = epoch_slots(w_now);
       for (int j = 0; j < slot_count; j++) begin
         case (w_now)
           2: slot_set[j] = oldest;

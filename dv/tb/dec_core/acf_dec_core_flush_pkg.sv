@@ -31,10 +31,6 @@ package acf_dec_core_flush_pkg;
   localparam int RANGES = 9;
   localparam int RANGE_TAIL = RANGES;
 
-  function automatic int slots_at(int w);
-    return int'(slots_in_epoch(w));
-  endfunction
-
   function automatic int range_of(int slot_cycle);
     int last_accept;
     last_accept = int'(ISSUE_CYCLES + ACCEPT_DELAY) - 1;
@@ -116,7 +112,7 @@ package acf_dec_core_flush_pkg;
 
     function new(int seed, int w_value);
       w = w_value;
-      slots = slots_at(w_value);
+      slots = acf_rx_model_pkg::epoch_slots(w_value);
       fixed_kind = NO_TARGET;
       late_max = 0;
       target_phase = NO_TARGET;
@@ -176,7 +172,7 @@ package acf_dec_core_flush_pkg;
     function void take(int kind_value, int w, int phase_value);
       int slots;
       int slot;
-      slots = slots_at(w);
+      slots = acf_rx_model_pkg::epoch_slots(w);
       slot = phase_value / SLOT_CYCLES;
       if (slot > slots) slot = slots;
       kind = kind_value;
@@ -214,7 +210,8 @@ package acf_dec_core_flush_pkg;
       slot = phase_value / SLOT_CYCLES;
       flush_case = 2 * ((w == W_MAX) ? 1 : 0) + kind_value;
       phase = phase_value;
-      slot_cycle = (slot < slots_at(w)) ? phase_value - SLOT_CYCLES * slot : -1;
+      slot_cycle = (slot < acf_rx_model_pkg::epoch_slots(w)) ?
+          phase_value - SLOT_CYCLES * slot : -1;
       sweep_cg.sample();
     endfunction
   endclass
