@@ -649,6 +649,36 @@ module tb_rx_model;
                         (ROW_W * (lane % 2) + column) % FM_SEG_W);
   endfunction
 
+  // Lanes 3 and 7 at 5, lane 1 at 69, lanes 2 and 9 at 133
+  function automatic void add_backward_groups(acf_acceptance acceptance);
+    add_backward(acceptance, 3, 5, 14, 60);
+    add_backward(acceptance, 7, 5, 14, 60);
+    add_backward(acceptance, 1, 69, 11, 62);
+    add_backward(acceptance, 2, 133, 13, 64);
+    add_backward(acceptance, 9, 133, 13, 64);
+  endfunction
+
+  // Two backward groups for flip-map queue 14
+  function automatic void add_queue_14_groups(acf_acceptance acceptance);
+    add_backward(acceptance, 0, 5, 14, 60);
+    add_backward(acceptance, 1, 165, 14, 65);
+  endfunction
+
+  // Lanes 1, 3 and 5 at column 639
+  function automatic void add_forward_group(acf_acceptance acceptance);
+    add_forward(acceptance, 1, 639, 3, 81);
+    add_forward(acceptance, 3, 639, 8, 82);
+    add_forward(acceptance, 5, 639, 13, 83);
+  endfunction
+
+  // Judge the flips and count the deferred lanes
+  function automatic void check_deferred(acf_acceptance acceptance, string name, int count);
+    int deferred;
+    deferred = acceptance.judge();
+    check(deferred == count, $sformatf(
+          "%s: %0d deferred lanes, expected %0d", name, deferred, count));
+  endfunction
+
   // Check one backward flip at the tail address of flip-map queue 14 while that queue pops
   function automatic void check_tail_pop(acf_acceptance acceptance, string name, int occupancy,
                                          bit merge);
@@ -658,7 +688,7 @@ module tb_rx_model;
     acceptance.pop[FM_QUEUE_BASE+14]  = 1;
     acceptance.tail[FM_QUEUE_BASE+14] = 60;
     add_backward(acceptance, 0, 5, 14, 60);
-    check(acceptance.judge() == 0, $sformatf("%s: a lane deferred", name));
+    check_deferred(acceptance, name, 0);
     expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
     expected.push_back(update(FM_QUEUE_BASE + 14, merge, 60, mask_of('{128})));
     check_updates(acceptance, name, expected);
@@ -669,7 +699,6 @@ module tb_rx_model;
     acf_acceptance acceptance;
     acf_core_model core;
     queue_update_t expected[$];
-    int deferred;
     segment_t value;
     syndrome_t delta[2];
 
@@ -677,14 +706,8 @@ module tb_rx_model;
     acceptance = new();
     acceptance.occ[BACKWARD_BASE+5] = SYN_Q_DEPTH - 2;
     acceptance.pop[BACKWARD_BASE+5] = 1;
-    add_backward(acceptance, 3, 5, 14, 60);
-    add_backward(acceptance, 7, 5, 14, 60);
-    add_backward(acceptance, 1, 69, 11, 62);
-    add_backward(acceptance, 2, 133, 13, 64);
-    add_backward(acceptance, 9, 133, 13, 64);
-    deferred = acceptance.judge();
-    check(deferred == 2, $sformatf("full syndrome queue: %0d deferred lanes, expected 2", deferred
-          ));
+    add_backward_groups(acceptance);
+    check_deferred(acceptance, "full syndrome queue", 2);
     foreach (acceptance.flips[f])
       check(acceptance.flips[f].accepted == (acceptance.flips[f].syn_target != 5), $sformatf(
             "full syndrome queue: flip of lane %0d", acceptance.flips[f].lane));
@@ -706,14 +729,8 @@ module tb_rx_model;
     // With one free entry only the group of rank 0 appends
     acceptance.clear();
     acceptance.occ[BACKWARD_BASE+5] = SYN_Q_DEPTH - 1;
-    add_backward(acceptance, 3, 5, 14, 60);
-    add_backward(acceptance, 7, 5, 14, 60);
-    add_backward(acceptance, 1, 69, 11, 62);
-    add_backward(acceptance, 2, 133, 13, 64);
-    add_backward(acceptance, 9, 133, 13, 64);
-    deferred = acceptance.judge();
-    check(deferred == 4, $sformatf(
-          "one free syndrome entry: %0d deferred lanes, expected 4", deferred));
+    add_backward_groups(acceptance);
+    check_deferred(acceptance, "one free syndrome entry", 4);
     expected.delete();
     expected.push_back(update(BACKWARD_BASE + 5, 0, 69, segment_t'(bch.position_syndrome_of(641))));
     expected.push_back(update(FM_QUEUE_BASE + 11, 0, 62, mask_of('{129})));
@@ -729,8 +746,7 @@ module tb_rx_model;
     add_forward(acceptance, 5, 100, 14, 80);
     add_forward(acceptance, 6, 152, 18, 80);
     add_forward(acceptance, 6, 10, 18, 80);
-    deferred = acceptance.judge();
-    check(deferred == 2, $sformatf("full forward queue: %0d deferred lanes, expected 2", deferred));
+    check_deferred(acceptance, "full forward queue", 2);
     foreach (acceptance.flips[f])
       check(acceptance.flips[f].accepted == !(acceptance.flips[f].syn_target inside {600, 152}),
             $sformatf(
@@ -750,11 +766,8 @@ module tb_rx_model;
 
     // Forward flips at one position merge into one syndrome group
     acceptance.clear();
-    add_forward(acceptance, 1, 639, 3, 81);
-    add_forward(acceptance, 3, 639, 8, 82);
-    add_forward(acceptance, 5, 639, 13, 83);
-    deferred = acceptance.judge();
-    check(deferred == 0, $sformatf("forward group: %0d deferred lanes", deferred));
+    add_forward_group(acceptance);
+    check_deferred(acceptance, "forward group", 0);
     expected.delete();
     expected.push_back(update(FORWARD_BASE + 63, 0, 639, segment_t'(syndrome_t'(
                        bch.position_syndrome_of(1) ^ bch.position_syndrome_of(3)
@@ -768,13 +781,9 @@ module tb_rx_model;
     acceptance.clear();
     acceptance.occ[FM_QUEUE_BASE+8]  = FM_Q_DEPTH;
     acceptance.tail[FM_QUEUE_BASE+8] = 90;
-    add_forward(acceptance, 1, 639, 3, 81);
-    add_forward(acceptance, 3, 639, 8, 82);
-    add_forward(acceptance, 5, 639, 13, 83);
+    add_forward_group(acceptance);
     add_forward(acceptance, 5, 20, 13, 83);
-    deferred = acceptance.judge();
-    check(deferred == 3, $sformatf("forward group, full bank: %0d deferred lanes, expected 3",
-                                   deferred));
+    check_deferred(acceptance, "forward group, full bank", 3);
     foreach (acceptance.flips[f])
       check(acceptance.flips[f].accepted == (acceptance.flips[f].syn_target == 20), $sformatf(
             "forward group, full bank: flip of lane %0d at column %0d",
@@ -788,12 +797,10 @@ module tb_rx_model;
 
     // Three flip-map groups in one empty bank, the port takes two
     acceptance.clear();
-    add_backward(acceptance, 0, 5, 14, 60);
-    add_backward(acceptance, 1, 165, 14, 65);
+    add_queue_14_groups(acceptance);
     add_backward(acceptance, 2, 325, 14, 70);
-    deferred = acceptance.judge();
-    check(deferred == 1 && !acceptance.flips[2].accepted, $sformatf(
-          "flip-map port limit: %0d deferred lanes, expected lane 2 only", deferred));
+    check_deferred(acceptance, "flip-map port limit", 1);
+    check(!acceptance.flips[2].accepted, "flip-map port limit: lane 2 accepted");
     expected.delete();
     expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
     expected.push_back(update(BACKWARD_BASE + 37, 0, 165, segment_t'(bch.position_syndrome_of(641))
@@ -812,11 +819,10 @@ module tb_rx_model;
     acceptance.clear();
     acceptance.occ[FM_QUEUE_BASE+14]  = FM_Q_DEPTH;
     acceptance.tail[FM_QUEUE_BASE+14] = 60;
-    add_backward(acceptance, 0, 5, 14, 60);
-    add_backward(acceptance, 1, 165, 14, 65);
-    deferred = acceptance.judge();
-    check(deferred == 1 && acceptance.flips[0].accepted && !acceptance.flips[1].accepted, $sformatf(
-          "full flip-map queue: %0d deferred lanes, expected lane 1 only", deferred));
+    add_queue_14_groups(acceptance);
+    check_deferred(acceptance, "full flip-map queue", 1);
+    check(acceptance.flips[0].accepted && !acceptance.flips[1].accepted,
+          "full flip-map queue: lane 1 accepted or lane 0 deferred");
     expected.delete();
     expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
     expected.push_back(update(FM_QUEUE_BASE + 14, 1, 60, mask_of('{128})));
@@ -826,10 +832,8 @@ module tb_rx_model;
     acceptance.clear();
     acceptance.occ[FM_QUEUE_BASE+14]  = FM_Q_DEPTH - 1;
     acceptance.tail[FM_QUEUE_BASE+14] = 60;
-    add_backward(acceptance, 0, 5, 14, 60);
-    add_backward(acceptance, 1, 165, 14, 65);
-    deferred = acceptance.judge();
-    check(deferred == 0, $sformatf("merge below an append: %0d deferred lanes", deferred));
+    add_queue_14_groups(acceptance);
+    check_deferred(acceptance, "merge below an append", 0);
     expected.delete();
     expected.push_back(update(BACKWARD_BASE + 5, 0, 5, segment_t'(bch.position_syndrome_of(640))));
     expected.push_back(update(BACKWARD_BASE + 37, 0, 165, segment_t'(bch.position_syndrome_of(641))
@@ -845,13 +849,8 @@ module tb_rx_model;
     acceptance.cs_free = 3;
     acceptance.occ[BACKWARD_BASE+5] = SYN_Q_DEPTH;
     acceptance.pop[BACKWARD_BASE+5] = 1;
-    add_backward(acceptance, 3, 5, 14, 60);
-    add_backward(acceptance, 7, 5, 14, 60);
-    add_backward(acceptance, 1, 69, 11, 62);
-    add_backward(acceptance, 2, 133, 13, 64);
-    add_backward(acceptance, 9, 133, 13, 64);
-    deferred = acceptance.judge();
-    check(deferred == 2, $sformatf("closing store: %0d deferred lanes, expected 2", deferred));
+    add_backward_groups(acceptance);
+    check_deferred(acceptance, "closing store", 2);
     foreach (acceptance.flips[f]) begin
       int lane;
       lane = acceptance.flips[f].lane;
