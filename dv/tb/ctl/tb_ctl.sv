@@ -533,6 +533,15 @@ module tb_ctl;
   endtask
 
   // STATUS fields against the inputs they show
+  // Let STATUS settle, then read it and check one bit
+  task automatic check_status_bit(string field, bit expected, string what);
+    logic [31:0] value;
+    repeat (STATUS_SETTLE_CYCLES) @(negedge clk);
+    read(offset("STATUS"), value);
+    report.check(extract(mask(field), value) == 32'(expected),
+                 $sformatf("%s: 0x%08h", what, value));
+  endtask
+
   task automatic test_status();
     logic [31:0] value;
     report.note("STATUS fields");
@@ -582,30 +591,19 @@ module tb_ctl;
     align_ctl_lof_event = 1'b0;
     align_ctl_state = ALIGN_HUNT;
     align_ctl_in_frame = 1'b0;
-    repeat (STATUS_SETTLE_CYCLES) @(negedge clk);
-    read(offset("STATUS"), value);
-    report.check(extract(mask("STATUS_LOF"), value) == 1, $sformatf(
-                 "STATUS.LOF clear after a loss of frame entry: 0x%08h", value));
+    check_status_bit("STATUS_LOF", 1, "STATUS.LOF clear after a loss of frame entry");
     align_ctl_state = ALIGN_SYNC;
     align_ctl_in_frame = 1'b1;
-    repeat (STATUS_SETTLE_CYCLES) @(negedge clk);
-    read(offset("STATUS"), value);
-    report.check(extract(mask("STATUS_LOF"), value) == 0, $sformatf(
-                 "STATUS.LOF set in sync: 0x%08h", value));
+    check_status_bit("STATUS_LOF", 0, "STATUS.LOF set in sync");
     deframer_ctl_mode_mismatch = 1'b1;
     @(negedge clk);
     deframer_ctl_mode_mismatch = 1'b0;
-    repeat (STATUS_SETTLE_CYCLES) @(negedge clk);
-    read(offset("STATUS"), value);
-    report.check(extract(mask("STATUS_MODE_MISMATCH"), value) == 1, $sformatf(
-                 "STATUS.MODE_MISMATCH clear after a mismatch: 0x%08h", value));
+    check_status_bit("STATUS_MODE_MISMATCH", 1, "STATUS.MODE_MISMATCH clear after a mismatch");
     deframer_ctl_frame_start = 1'b1;
     @(negedge clk);
     deframer_ctl_frame_start = 1'b0;
-    repeat (STATUS_SETTLE_CYCLES) @(negedge clk);
-    read(offset("STATUS"), value);
-    report.check(extract(mask("STATUS_MODE_MISMATCH"), value) == 0, $sformatf(
-                 "STATUS.MODE_MISMATCH set after the next frame start: 0x%08h", value));
+    check_status_bit("STATUS_MODE_MISMATCH", 0,
+                     "STATUS.MODE_MISMATCH set after the next frame start");
     clear_inputs();
   endtask
 
