@@ -58,15 +58,13 @@ module tb_dec_lane;
   int bubble_percent;
   int outputs_seen;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Count cycles and stop a hung run
-  initial cycle = 0;
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_dec_lane: watchdog expired at cycle %0d", cycle);
-  end
+  acf_unit_clock #(
+      .BENCH("tb_dec_lane"),
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   function automatic lane_case_t make_case(syndrome_t syn, string label);
     lane_case_t item;

@@ -43,15 +43,13 @@ module tb_stc_encoder;
   int bypass_frames;
   int words_checked;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Count cycles and stop a hung run
-  initial cycle = 0;
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_stc_encoder: watchdog expired at cycle %0d", cycle);
-  end
+  acf_unit_clock #(
+      .BENCH("tb_stc_encoder"),
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   function automatic tx_mode_t mode_of(mode_id_t mode_id);
     tx_mode_t mode;

@@ -55,15 +55,13 @@ module tb_syn_gen;
   int writes_checked;
   int nonzero_checked;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Count cycles and stop a hung run
-  initial cycle = 0;
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_syn_gen: watchdog expired at cycle %0d", cycle);
-  end
+  acf_unit_clock #(
+      .BENCH("tb_syn_gen"),
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // Syndrome of codeword r: column r of the previous block, then row r
   function automatic syndrome_t codeword_syndrome(const ref block_t rows, input int r);

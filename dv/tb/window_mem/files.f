@@ -1,5 +1,6 @@
 -f rtl/core/acf_window_mem.f
 dv/tb/common/acf_unit_tb_pkg.sv
+dv/tb/common/acf_unit_clock.sv
 dv/model/acf_model_pkg.sv
 dv/model/acf_rx_model_pkg.sv
 dv/checkers/acf_window_mem_chk.sv

@@ -79,8 +79,13 @@ module tb_window_mem;
   int bypass_errors;
   int bypass_drops;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  acf_unit_clock #(
+      .BENCH("tb_window_mem"),
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // Compare a bypassed row pair with the line data sent
   function automatic void check_bypassed(rx_word_t word);
@@ -127,14 +132,6 @@ module tb_window_mem;
         ctl_window_fec_bypass <= 1'b1;
       end
     end
-  end
-
-  // Count cycles and stop a hung run
-  initial cycle = 0;
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > longint'(WATCHDOG_CYCLES))
-      $fatal(1, "tb_window_mem: watchdog expired at cycle %0d", cycle);
   end
 
   function automatic logic [FM_SEG_W-1:0] random_mask();
