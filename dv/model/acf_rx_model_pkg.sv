@@ -65,6 +65,15 @@ package acf_rx_model_pkg;
     endcase
   endfunction
 
+  // W of epoch m in a plan: the first value, then one change per epoch
+  function automatic int planned_w(int w_plan[$], int change_epoch, int m);
+    int step;
+    if (m < change_epoch) return w_plan[0];
+    step = m - change_epoch + 1;
+    if (step >= w_plan.size()) step = w_plan.size() - 1;
+    return w_plan[step];
+  endfunction
+
   typedef logic [FM_SEG_W-1:0] segment_t;
   typedef logic [CHUNK_W-1:0] chunk_t;
   typedef logic [CLIENT_SPAN-1:0] client_span_t;

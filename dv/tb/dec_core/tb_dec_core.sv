@@ -212,20 +212,11 @@ module tb_dec_core;
     latency_last = latency;
   endfunction
 
-  // W of epoch m: the first value, then one change per epoch
-  function automatic int plan_w(const ref test_config_t config_value, input int m);
-    int step;
-    if (m < config_value.change_epoch) return config_value.w_plan[0];
-    step = m - config_value.change_epoch + 1;
-    if (step >= config_value.w_plan.size()) step = config_value.w_plan.size() - 1;
-    return config_value.w_plan[step];
-  endfunction
-
   // W driven in the cycle that the model steps next. With w_at_start_only the planned W is
   // shown only in the cycle of each epoch start, and the other limit in every other cycle.
   function automatic int w_input(const ref test_config_t config_value);
     int w;
-    w = plan_w(config_value, model.epoch + 1);
+    w = planned_w(config_value.w_plan, config_value.change_epoch, model.epoch + 1);
     if (config_value.w_at_start_only && model.running &&
         model.now != model.epoch_cycle(model.epoch + 1))
       w = (w == W_MAX) ? W_MIN : W_MAX;

@@ -109,15 +109,6 @@ module tb_rx_model;
     return config_value;
   endfunction
 
-  // W of epoch m: the first value, then one change per epoch
-  function automatic int plan_w(const ref run_config_t config_value, input int m);
-    int step;
-    if (m < config_value.change_epoch) return config_value.w_plan[0];
-    step = m - config_value.change_epoch + 1;
-    if (step >= config_value.w_plan.size()) step = config_value.w_plan.size() - 1;
-    return config_value.w_plan[step];
-  endfunction
-
   function automatic int max_plan(const ref run_config_t config_value);
     int highest;
     highest = 0;
@@ -301,7 +292,7 @@ module tb_rx_model;
       in.srst = config_value.gap_by_srst && frame == config_value.gap_frame && k == config_value.gap_pair;
       in.pair = '0;
       in.primer = 0;
-      in.w = plan_w(config_value, model.core.epoch + 1);
+      in.w = planned_w(config_value.w_plan, config_value.change_epoch, model.core.epoch + 1);
       in.bypass = 0;
       if (n >= 0 && frame >= PRIMER_FRAME && !lost && n + 1 < received.size()) begin
         in.pair.valid = 1;
