@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL --top acf_syn_queue_drain_formal acf_pkg.sv acf_gf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_syn_queue.sv acf_syn_queue_chk.sv acf_syn_queue_drain_formal.sv
+read_slang -D FORMAL --top acf_syn_queue_drain_formal acf_pkg.sv acf_gf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_syn_queue.sv acf_syn_queue_chk.sv acf_syn_queue_formal.sv acf_syn_queue_drain_formal.sv
 prep -top acf_syn_queue_drain_formal
 async2sync
 
@@ -18,4 +18,5 @@ async2sync
 ../../rtl/core/acf_upd_path_pkg.sv
 ../../rtl/core/acf_syn_queue.sv
 ../checkers/acf_syn_queue_chk.sv
+acf_syn_queue_formal.sv
 acf_syn_queue_drain_formal.sv

@@ -18,7 +18,6 @@ module acf_syn_queue_drain_formal
   logic [DEC_SLOT_PHASE_W-1:0] phase_q;
   logic                        offered;
   logic [   SYN_Q_COUNT_W-1:0] queue_occ;
-  bank_write_t                 queue_commit;
 
   // Count the slot phase from any start, one slot after another
   always_ff @(posedge clk) begin
@@ -41,22 +40,12 @@ module acf_syn_queue_drain_formal
   always_comb if (offered) assume (phase_q >= DEC_SLOT_PHASE_W'(FIRST_ACCEPT)
                                    && phase_q <= DEC_SLOT_PHASE_W'(LAST_ACCEPT));
 
-  acf_syn_queue dut (
-      .clk(clk),
-      .rst_n(rst_n),
+  acf_syn_queue_formal harness (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
       .sched_core_flush_early(sched_core_flush_early),
-      .accept_queue_port(accept_queue_port),
-      .queue_occ(queue_occ),
-      .queue_commit(queue_commit)
-  );
-
-  acf_syn_queue_chk checker_inst (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sched_core_flush(dut.flush_q),
-      .accept_queue_port(accept_queue_port),
-      .queue_occ(queue_occ),
-      .queue_commit(queue_commit)
+      .accept_queue_port     (accept_queue_port),
+      .queue_occ             (queue_occ)
   );
 
   // Empty by the last gap cycle of every slot
