@@ -1,5 +1,12 @@
 // Stored syndrome invariant checker binding
 
+// Gather one register of every set memory, highest first
+`define ACF_SET_MEMS(register) { \
+  u_upd_path.g_mem[6].u_set_mem.register, u_upd_path.g_mem[5].u_set_mem.register, \
+  u_upd_path.g_mem[4].u_set_mem.register, u_upd_path.g_mem[3].u_set_mem.register, \
+  u_upd_path.g_mem[2].u_set_mem.register, u_upd_path.g_mem[1].u_set_mem.register, \
+  u_upd_path.g_mem[0].u_set_mem.register}
+
 bind acf_dec_core acf_syn_inv_chk u_syn_inv_chk (
     .clk(clk),
     .rst_n(upd_rst_n),
@@ -21,35 +28,13 @@ bind acf_dec_core acf_syn_inv_chk u_syn_inv_chk (
     .accept_syn_port(u_upd_path.accept_syn_port),
     .queue_commit(u_upd_path.queue_commit),
     .mem_write(u_upd_path.mem_write),
-    .mem_clear({
-      u_upd_path.g_mem[6].u_set_mem.clear_q,
-      u_upd_path.g_mem[5].u_set_mem.clear_q,
-      u_upd_path.g_mem[4].u_set_mem.clear_q,
-      u_upd_path.g_mem[3].u_set_mem.clear_q,
-      u_upd_path.g_mem[2].u_set_mem.clear_q,
-      u_upd_path.g_mem[1].u_set_mem.clear_q,
-      u_upd_path.g_mem[0].u_set_mem.clear_q
-    }),
+    .mem_clear(`ACF_SET_MEMS(clear_q)),
     .gen_bank_write(u_upd_path.gen_bank_write),
     .gen_bank_mem(u_upd_path.gen_bank_mem),
-    .set_word({
-      u_upd_path.g_mem[6].u_set_mem.word_data_q,
-      u_upd_path.g_mem[5].u_set_mem.word_data_q,
-      u_upd_path.g_mem[4].u_set_mem.word_data_q,
-      u_upd_path.g_mem[3].u_set_mem.word_data_q,
-      u_upd_path.g_mem[2].u_set_mem.word_data_q,
-      u_upd_path.g_mem[1].u_set_mem.word_data_q,
-      u_upd_path.g_mem[0].u_set_mem.word_data_q
-    }),
-    .set_word_valid({
-      u_upd_path.g_mem[6].u_set_mem.word_valid_q,
-      u_upd_path.g_mem[5].u_set_mem.word_valid_q,
-      u_upd_path.g_mem[4].u_set_mem.word_valid_q,
-      u_upd_path.g_mem[3].u_set_mem.word_valid_q,
-      u_upd_path.g_mem[2].u_set_mem.word_valid_q,
-      u_upd_path.g_mem[1].u_set_mem.word_valid_q,
-      u_upd_path.g_mem[0].u_set_mem.word_valid_q
-    }),
+    .set_word(`ACF_SET_MEMS(word_data_q)),
+    .set_word_valid(`ACF_SET_MEMS(word_valid_q)),
     .window_deframer_word(window_deframer_word),
     .window_deframer_next_word(window_deframer_next_word)
 );
+
+`undef ACF_SET_MEMS
