@@ -19,28 +19,10 @@ module acf_dec_lane_chk
   // The reset clears the tracking flops and also disables the assertions
   /* verilator lint_off SYNCASYNCNET */
 
-  typedef syn_t [CW_LEN-1:0] syn_table_t;
+  // Take the syndrome of a one at every position from the reference model
+  acf_model_pkg::syndrome_t position_syndrome[CW_LEN];
 
-  // Build the syndrome of a one at every position
-  function automatic syn_table_t position_syndromes();
-    syn_table_t            table_out;
-    syn_t                  contribution;
-    logic       [GF_M-1:0] alpha_cube;
-    logic       [GF_M-1:0] alpha_fifth;
-    alpha_cube   = gf_alpha_pow(3);
-    alpha_fifth  = gf_alpha_pow(5);
-    contribution = '{par: 1'b1, s5: GF_M'(1), s3: GF_M'(1), s1: GF_M'(1)};
-    for (int pos = CW_LEN - 2; pos >= 0; pos--) begin
-      table_out[pos]  = contribution;
-      contribution.s1 = gf_mul(contribution.s1, gf_alpha_pow(1));
-      contribution.s3 = gf_mul(contribution.s3, alpha_cube);
-      contribution.s5 = gf_mul(contribution.s5, alpha_fifth);
-    end
-    table_out[CW_LEN-1] = '{par: 1'b1, default: '0};
-    return table_out;
-  endfunction
-
-  localparam syn_table_t POS_SYN = position_syndromes();
+  initial acf_model_pkg::position_syndromes(position_syndrome);
 
   logic [LANE_LAT:1] expect_valid;
   logic [ TAG_W-1:0] expect_tag    [LANE_LAT:1];
@@ -77,7 +59,7 @@ module acf_dec_lane_chk
     for (int i = 0; i < MAX_FLIPS; i++) begin
       if (i < int'(lane_out_result.count)) begin
         if (lane_out_result.pos[i] < CW_POS_W'(CW_LEN)) begin
-          flip_syndrome = flip_syndrome ^ POS_SYN[lane_out_result.pos[i]];
+          flip_syndrome = flip_syndrome ^ position_syndrome[lane_out_result.pos[i]];
         end else begin
           pos_in_range = 1'b0;
         end

@@ -147,6 +147,11 @@ module acf_upd_path_chk
     end
   end
 
+  // Take the syndrome of a one at every position from the reference model
+  acf_model_pkg::syndrome_t position_syndrome[CW_LEN];
+
+  initial acf_model_pkg::position_syndromes(position_syndrome);
+
   // Every accepted flip reaches its syndrome queue exactly once, one entry per target
   always_comb begin
     syn_once_ok = 1'b1;
@@ -173,9 +178,9 @@ module acf_upd_path_chk
             wanted = 1;
             if (flip_u[index].backward) begin
               delta_wanted = delta_wanted
-                  ^ POS_SYN[CW_POS_W'(ROW_W) + CW_POS_W'({accept_issue, flip_lane(index)})];
+                  ^ position_syndrome[ROW_W + int'({accept_issue, flip_lane(index)})];
             end else begin
-              delta_wanted = delta_wanted ^ POS_SYN[CW_POS_W'({accept_issue, flip_lane(index)})];
+              delta_wanted = delta_wanted ^ position_syndrome[int'({accept_issue, flip_lane(index)})];
             end
           end
         end

@@ -332,6 +332,13 @@ package acf_model_pkg;
     endfunction
   endclass
 
+  // Syndrome of a one at every codeword position
+  function automatic void position_syndromes(output syndrome_t table_out[CW_LEN]);
+    acf_bch code;
+    code = new();
+    foreach (table_out[pos]) table_out[pos] = code.position_syndrome_of(pos);
+  endfunction
+
   // Per-frame transmit inputs
   class acf_tx_frame;
     logic [OH_FC_W-1:0] counter;
