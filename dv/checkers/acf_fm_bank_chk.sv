@@ -77,9 +77,11 @@ module acf_fm_bank_chk
     return WATCH_ALL ? int'(addr) : 0;
   endfunction
 
+  // Find the words of a block slot by the address rule, not by the bank's tag table
   function automatic logic in_slot(input logic [SET_SEL_W-1:0] slot,
                                    input logic [FM_ADDR_W-1:0] addr);
-    return int'(slot) < BLOCK_SLOTS && int'(addr) < FM_WORDS && SLOT_TAGS[slot][addr];
+    return int'(slot) < BLOCK_SLOTS && int'(addr) >= int'(slot) * FM_WORDS_PER_BLOCK
+        && int'(addr) < (int'(slot) + 1) * FM_WORDS_PER_BLOCK;
   endfunction
 
   // Apply the port rule to the reference queue
