@@ -57,9 +57,13 @@ package acf_model_pkg;
     return (OH_BITS + CLIENT_W * slot) / INFO_W;
   endfunction
 
-  // Channels carried by a channelization value
+  // Count the channels of a channelization value, 0 to 2 being 1x400G, 2x200G and 4x100G
   function automatic int chan_number(logic [1:0] chan);
-    return int'(chan_count(chan));
+    case (chan)
+      2'd1: return 2;
+      2'd2: return 4;
+      default: return 1;
+    endcase
   endfunction
 
   // x^31 + x^28 + 1 sequence, also the line PRBS31

@@ -1931,7 +1931,7 @@ package acf_rx_model_pkg;
         client.counter = frame_counter;
         client.slot = j;
         client.data = span[CLIENT_W-1:0];
-        client.dest = j % int'(chan_count(2'(frame_chan)));
+        client.dest = j % chan_number(2'(frame_chan));
         client.user = uncorr;
         clients.push_back(client);
       end

@@ -429,7 +429,7 @@ module tb_rx_model;
         continue;
       wrong = 0;
       if (client.data != frames[index].slots[client.slot]) wrong++;
-      if (client.dest != client.slot % int'(chan_count(2'(config_value.chan)))) wrong++;
+      if (client.dest != client.slot % chan_number(2'(config_value.chan))) wrong++;
       if (frame_uncorr.exists(index) && client.user != (frame_uncorr[index] != 0)) wrong++;
       check(wrong == 0, $sformatf(
             "%s: client word %0d of frame %0d", config_value.label, client.slot, index));
