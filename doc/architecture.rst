@@ -1121,7 +1121,7 @@ SymbiYosys proves the same properties for every input sequence
 (``make formal``), together with the drain of a queue fed only in the
 acceptance cycles of its slot. Each flip-map bank has a checker
 (``acf_fm_bank_chk``) that holds a reference queue of addresses and the XOR of
-every mask accepted for each word, which it clears with the word's tag. It asserts the port order, the occupancy,
+every mask accepted for each word, which it clears when the word's block slot is cleared. It asserts the port order, the occupancy,
 the tail and that every output read returns that XOR, and SymbiYosys proves
 the same for any one word of a bank. The window memory checker also holds a
 reference copy of the closing store, and it asserts the free count and the
