@@ -260,12 +260,13 @@ information bit (start + i).
      - Low 8 bits of the frame counter of the first frame with the new channelization
 
 ANN_CHAN and ANN_FC are zero when ANN_VALID is clear, and GCC bytes beyond
-the count are zero before scrambling. BDI and BEI are the values held when
-the framer builds the frame's overhead.
+the count are zero before scrambling.
 
 BDI is set while the local receiver is out of frame (aligner in hunt or
 presync) or in loss of multiframe, or while the receive path is in reset.
-BEI is zero while the local receiver delivers no frames.
+BEI is zero while the local receiver delivers no frames. Section Counter and
+interrupt timing gives the cycle of the receive state that each frame
+reports.
 
 Scrambler
 ---------
@@ -412,6 +413,10 @@ activity.
    * - L_CFG
      - 12
      - Lead of the transmit frame boundary of frame f before T(f)
+   * - L_BACK
+     - 8
+     - Lead of the receive state that BDI and BEI of frame f report, before
+       T(f)
 
 GCC bytes on ``s_gcc`` go into a transmit buffer. Frame f carries the bytes
 accepted before cycle T(f) - L_GCC and not yet sent, up to 256, in order, and
@@ -570,10 +575,8 @@ stops the writes.
 The frame counter of every output frame is compared with the counter of the
 previous output frame plus one. Three mismatches in a row declare loss of
 multiframe, and one match clears it. The first frame after lock only sets the
-reference. The comparison is made at the receive boundary of the frame, so
-loss of multiframe is entered and left at that boundary (section Shadow
-copies), and the BDI of the transmitted overhead follows it from there with the
-same delay as it follows the aligner state.
+reference. The comparison is made at the receive boundary B(f) of the frame
+(section Shadow copies), and STATUS.LOMF takes its outcome in cycle B(f) + 2.
 
 ``m_client_tdest`` of a slot follows the channelization decided for its frame
 at word 3, and ``m_client_tuser`` is the flag of the frame that holds the
@@ -1210,6 +1213,43 @@ receive events are placed at the ports by the following cycles.
 The counts of one event show in one cycle, so a read never sees part of a
 row pair's corrected bits or of a frame's BEI.
 
+The BDI and BEI that transmit frame f carries report the receive state in
+cycle t = T(f) - L_BACK, where T(f) is the cycle in which ``tx_line_data``
+carries word 0 of the frame (section Transmit path).
+
+.. list-table:: BDI and BEI of transmit frame f
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Field
+     - Value
+   * - BDI
+     - One if, in cycle t, STATUS.IN_FRAME is zero, STATUS.LOMF is one or
+       RX_SRST holds the receive path in reset. Zero otherwise
+   * - BEI
+     - The uncorrectable count of the last output frame g with D(g, 319) at
+       or before t, if STATUS.IN_FRAME was one and RX_SRST did not hold the
+       receive path in reset in any cycle from D(g, 319) to t. Zero otherwise
+
+The receive state changes in these cycles:
+
+- STATUS.IN_FRAME rises in cycle L(m) + 5 when the marker of line frame m
+  brings the aligner from presync into sync, and it falls in L(m) + 5 when
+  that marker declares loss of frame.
+- STATUS.LOMF changes in the cycle that section Receive path gives.
+- RX_SRST holds the receive path in reset from cycle c + 1 to cycle c', as
+  section Resets defines them.
+
+The first frames after ``rst_n`` and after TX_SRST follow the same rule, so
+they carry BDI one and BEI zero while the receiver is out of frame. FEC bypass
+on either path and client loopback move none of these cycles. Note that the
+count of one receive frame is sent again in later transmit frames while the
+receive output pauses after a lock or an increase of W, and that a count can
+be skipped while the output catches up after a decrease. The rule gives the
+bits that the framer inserts. Error insertion can flip them on the line, and
+no frame of the framer is sent while line loopback or the line PRBS generator
+is in use.
+
 Requests that meet
 ------------------
 
@@ -1364,9 +1404,8 @@ completes, so the path is in reset from c + 1 to c'.
      - Zero from the assertion. Word 0 of frame 0 in R + 11
      - Zero from c + 1 to c' + 11, unless line loopback is on. Word 0 of
        frame 0 in c' + 12
-     - Not affected. BDI is one and BEI zero in the overhead built from
-       c + 2 on, and after the release both follow the receiver as section
-       Overhead describes
+     - Not affected, except that BDI and BEI report the reset (section
+       Counter and interrupt timing)
    * - ``rx_line_data``
      - Not searched. The first word searched is the one in R - 1
      - Not affected
