@@ -26,7 +26,7 @@ regress``.
    * - Receive front end
      - Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level. The aligner is also checked at the 128 offsets of its reduced layout against the same testbench model, locking at each offset and losing and regaining lock after slips and resets (``frame_aligner_small_*``)
    * - Decoding core
-     - Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In ``acf_top``. The core with the syndrome generator matches the reference model in every cycle on every output in the ``dec_core_*`` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (``dec_core_shrink_fail_6-2``, ``dec_core_catchup_6-4``, ``dec_core_accept_w2``, ``dec_core_store_full_w2``, ``dec_core_burst_16_adjacent_w2``, ``dec_core_miscorrect_w2``). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that ``m_client_tvalid`` is high in exactly the cycles of the slot map. Loss of frame and RX_SRST are placed in chosen slots and slot-cycle ranges of full-window epochs at W = 2 and W = 6, each checked against the epoch and phase in which the model flushes, compared in every cycle with the core checkers bound and followed by a re-lock (``dec_core_flush_*``). ``make regress`` places them in every slot cycle (``dec_core_flush_cycles_*``, run once and passed) and in all 320 epoch phases (``dec_core_flush_sweep_*``, not yet run). End to end, RX_SRST lands in chosen slot phases and a loss of frame in slot 0 cycle 8, the only phase a loss of frame at the ports can reach (``rx_flush_w2``, ``rx_flush_w6``)
+     - Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In ``acf_top``. The core with the syndrome generator matches the reference model in every cycle on every output in the ``dec_core_*`` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (``dec_core_shrink_fail_6-2``, ``dec_core_catchup_6-4``, ``dec_core_accept_w2``, ``dec_core_store_full_w2``, ``dec_core_burst_16_adjacent_w2``, ``dec_core_miscorrect_w2``). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that ``m_client_tvalid`` is high in exactly the cycles of the slot map. Loss of frame and RX_SRST are placed in chosen slots and slot-cycle ranges of full-window epochs at W = 2 and W = 6, each checked against the epoch and phase in which the model flushes, compared in every cycle with the core checkers bound and followed by a re-lock (``dec_core_flush_*``). ``make regress`` places them in every slot cycle (``dec_core_flush_cycles_*``, run once and passed) and in all 320 epoch phases (``dec_core_flush_sweep_*``, 24 tests, run once on the RTL of commit 9003b01 and passed in 5,332 s of CPU). End to end, RX_SRST lands in chosen slot phases and a loss of frame in slot 0 cycle 8, the only phase a loss of frame at the ports can reach (``rx_flush_w2``, ``rx_flush_w6``)
    * - Receive output
      - Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (``rx_clean_*``, ``rx_ratio_*``, ``rx_burst_*``, ``rx_w_change_*``, ``rx_relock_*``, ``rx_gcc_e2e``, ``rx_first_frame``). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (``cn_marker_1279``, ``cn_marker_errors``). Writes of the receive shadow registers around the frame boundary, the frames a PRE_FEC run counts and the frame from which a new FEC_BYPASS applies to the output and to MODE_MISMATCH are checked frame by frame (``rx_bound_*``). W written in every cycle from four before to two after the receive frame boundary, around the epoch start and at boundaries two cycles before and after an epoch start is checked for the epoch that adopts it, in the model and in STATUS.W_IN_USE, with every output block start checked against the output timing rule (``rx_bound_w``). CLIENT_LOOPBACK switched on and off at the same offsets is checked on ``m_client`` in every cycle (``rx_bound_loopback``). A PRE_FEC run cut by loss of frame or RX_SRST in the output pause after its 64th frame is dropped, as specified (``rx_pre_fec_cut_lof``, ``rx_pre_fec_cut_srst``). Every delivered word is timed by the start of its own block on the line, including words of bypassed frames whose counter is out of sequence and words whose counter names a frame of a later epoch after a TX_SRST that leaves epochs shorter than W frames, and loss of multiframe is checked at the receive boundary (``rx_short_epochs``)
    * - Line side and resets
