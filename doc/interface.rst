@@ -1240,15 +1240,15 @@ The receive state changes in these cycles:
 - RX_SRST holds the receive path in reset from cycle c + 1 to cycle c', as
   section Resets defines them.
 
-The first frames after ``rst_n`` and after TX_SRST follow the same rule, so
-they carry BDI one and BEI zero while the receiver is out of frame. FEC bypass
-on either path and client loopback move none of these cycles. Note that the
-count of one receive frame is sent again in later transmit frames while the
-receive output pauses after a lock or an increase of W, and that a count can
-be skipped while the output catches up after a decrease. The rule gives the
-bits that the framer inserts. Error insertion can flip them on the line, and
-no frame of the framer is sent while line loopback or the line PRBS generator
-is in use.
+The first frames after ``rst_n`` and after TX_SRST follow the same rule. After
+``rst_n`` the receiver is out of frame, so they carry BDI one and BEI zero.
+FEC bypass on either path and client loopback move none of these cycles. Note
+that the count of one receive frame is sent again in later transmit frames
+while the receive output pauses after a lock or an increase of W, and that a
+count can be skipped while the output catches up after a decrease. The rule
+gives the bits that the framer inserts. Error insertion can flip them on the
+line, and no frame of the framer is sent while line loopback or the line PRBS
+generator is in use.
 
 Requests that meet
 ------------------
