@@ -15,6 +15,7 @@ rtl/common/acf_clock_gate.sv
 rtl/common/acf_scrambler.sv
 rtl/common/acf_col_acc_bank.sv
 rtl/common/acf_row_xor_tree.sv
+rtl/common/acf_onehot_decode.sv
 rtl/ctl/acf_apb_regs.sv
 rtl/ctl/acf_shadow.sv
 rtl/ctl/acf_mode_seq.sv

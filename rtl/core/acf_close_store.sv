@@ -24,55 +24,12 @@ module acf_close_store
     output logic         [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] store_flips_q1
 );
 
-  localparam int unsigned BIT_LOW_W = FM_SEG_BIT_W / 2;
-  localparam int unsigned BIT_HIGH_W = FM_SEG_BIT_W - BIT_LOW_W;
-  localparam int unsigned ROW_LOW_W = CW_IDX_W / 2;
-  localparam int unsigned ROW_HIGH_W = CW_IDX_W - ROW_LOW_W;
-
   typedef logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] flips_t;
 
   // The bit decode covers a segment and the XOR tree halves the entries
   if (FM_SEG_W != (1 << FM_SEG_BIT_W) || DEPTH < 2 || DEPTH != (1 << INDEX_W)) begin : g_shape_check
     $error("acf_close_store expects a segment of 2^FM_SEG_BIT_W bits and 2^INDEX_W entries");
   end
-
-  // Decode a bit of a segment from two halves of its index
-  function automatic logic [FM_SEG_W-1:0] bit_decode(input logic [FM_SEG_BIT_W-1:0] index);
-    logic [(1<<BIT_LOW_W)-1:0] low;
-    logic [(1<<BIT_HIGH_W)-1:0] high;
-    logic [FM_SEG_W-1:0] mask;
-    for (int value = 0; value < (1 << BIT_LOW_W); value++) begin
-      low[value] = index[BIT_LOW_W-1:0] == BIT_LOW_W'(value);
-    end
-    for (int value = 0; value < (1 << BIT_HIGH_W); value++) begin
-      high[value] = index[FM_SEG_BIT_W-1:BIT_LOW_W] == BIT_HIGH_W'(value);
-    end
-    for (int position = 0; position < FM_SEG_W; position++) begin
-      logic [FM_SEG_BIT_W-1:0] bits;
-      bits = FM_SEG_BIT_W'(position);
-      mask[position] = high[bits[FM_SEG_BIT_W-1:BIT_LOW_W]] && low[bits[BIT_LOW_W-1:0]];
-    end
-    return mask;
-  endfunction
-
-  // Decode a row of a block from two halves of its index
-  function automatic logic [CW_PER_SET-1:0] row_decode(input logic [CW_IDX_W-1:0] index);
-    logic [(1<<ROW_LOW_W)-1:0] low;
-    logic [(1<<ROW_HIGH_W)-1:0] high;
-    logic [CW_PER_SET-1:0] mask;
-    for (int value = 0; value < (1 << ROW_LOW_W); value++) begin
-      low[value] = index[ROW_LOW_W-1:0] == ROW_LOW_W'(value);
-    end
-    for (int value = 0; value < (1 << ROW_HIGH_W); value++) begin
-      high[value] = index[CW_IDX_W-1:ROW_LOW_W] == ROW_HIGH_W'(value);
-    end
-    for (int row = 0; row < CW_PER_SET; row++) begin
-      logic [CW_IDX_W-1:0] bits;
-      bits = CW_IDX_W'(row);
-      mask[row] = high[bits[CW_IDX_W-1:ROW_LOW_W]] && low[bits[ROW_LOW_W-1:0]];
-    end
-    return mask;
-  endfunction
 
   // XOR the bits of all entries in a balanced tree
   function automatic flips_t xor_entries(input flips_t [DEPTH-1:0] terms);
@@ -96,6 +53,7 @@ module acf_close_store
   flips_t flips;
   logic snapshot_q;
   logic [SET_SEL_W-1:0] closing_slot_q;
+  logic [DEPTH-1:0][CW_PER_SET-1:0] row_mask;
   logic [CW_PER_SET-1:0] rows;
 
   assign read_pair[0] = store_read.first;
@@ -133,10 +91,28 @@ module acf_close_store
     end
   end
 
+  // Decode the bit and the block row of each entry
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    acf_onehot_decode #(
+        .INDEX_W(FM_SEG_BIT_W),
+        .WIDTH  (FM_SEG_W)
+    ) u_bit_decode (
+        .index (entry_q[entry].bit_index),
+        .onehot(bit_mask[entry])
+    );
+
+    acf_onehot_decode #(
+        .INDEX_W(CW_IDX_W),
+        .WIDTH  (CW_PER_SET)
+    ) u_row_decode (
+        .index (entry_q[entry].block_row),
+        .onehot(row_mask[entry])
+    );
+  end
+
   // Mask each entry's bit into the segment of its column
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
-      bit_mask[entry] = bit_decode(entry_q[entry].bit_index);
       for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
         for (int segment = 0; segment < FM_SEGMENTS; segment++) begin
           entry_flips[entry][slot][segment] = bit_mask[entry] & {FM_SEG_W{
@@ -160,7 +136,7 @@ module acf_close_store
     rows = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
       if (entry_q[entry].valid && entry_q[entry].block_slot == closing_slot_q) begin
-        rows = rows | row_decode(entry_q[entry].block_row);
+        rows = rows | row_mask[entry];
       end
     end
   end

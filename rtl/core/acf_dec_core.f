@@ -5,6 +5,7 @@ rtl/core/acf_upd_path_pkg.sv
 rtl/core/acf_window_mem_pkg.sv
 rtl/common/acf_reset_stage.sv
 rtl/common/acf_ram_sp.sv
+rtl/common/acf_onehot_decode.sv
 rtl/core/acf_gf_inv_rom.sv
 rtl/core/acf_gf_log_rom.sv
 rtl/core/acf_cubic_root_rom.sv

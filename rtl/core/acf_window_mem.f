@@ -3,6 +3,7 @@ rtl/core/acf_core_pkg.sv
 rtl/core/acf_window_mem_pkg.sv
 rtl/common/acf_reset_stage.sv
 rtl/common/acf_ram_sp.sv
+rtl/common/acf_onehot_decode.sv
 rtl/core/acf_delay_line.sv
 rtl/core/acf_fm_bank.sv
 rtl/core/acf_fm_read.sv
