@@ -90,21 +90,13 @@ package acf_frame_aligner_pkg;
     return {1'b0, level3[0]} + {1'b0, level3[1]};
   endfunction
 
-  // Count exact chunks as a balanced tree
+  // Count exact chunks on the tree of the marker distance
   function automatic logic [CHUNK_HITS_W-1:0] chunk_hit_count(input logic [MARKER_CHUNKS-1:0] hits);
-    logic [7:0][1:0] level1;
-    logic [3:0][2:0] level2;
-    logic [1:0][3:0] level3;
-    for (int node = 0; node < 8; node++) begin
-      level1[node] = {1'b0, hits[2*node]} + {1'b0, hits[2*node+1]};
+    chunk_errors_t terms;
+    for (int chunk = 0; chunk < MARKER_CHUNKS; chunk++) begin
+      terms[chunk] = CHUNK_ERR_W'(hits[chunk]);
     end
-    for (int node = 0; node < 4; node++) begin
-      level2[node] = {1'b0, level1[2*node]} + {1'b0, level1[2*node+1]};
-    end
-    for (int node = 0; node < 2; node++) begin
-      level3[node] = {1'b0, level2[2*node]} + {1'b0, level2[2*node+1]};
-    end
-    return {1'b0, level3[0]} + {1'b0, level3[1]};
+    return CHUNK_HITS_W'(marker_distance(terms));
   endfunction
 
 endpackage
