@@ -41,6 +41,29 @@ package acf_overhead_pkg;
   typedef logic [LFSR_W-1:0] scrambler_state_t;
   typedef logic [SCRAMBLER_STREAM_W-1:0][LFSR_W-1:0] scrambler_masks_t;
 
+  // Fields of frame word 0, the marker at information bit 0
+  typedef struct packed {
+    logic [GCC_WORD0_W-1:0]  gcc;
+    logic [OH_GCC_CNT_W-1:0] gcc_count;
+    logic [OH_BEI_W-1:0]     bei;
+    logic [OH_BDI_W-1:0]     bdi;
+    mode_id_t                mode_id;
+    logic [OH_FC_W-1:0]      frame_counter;
+    logic [OH_MARKER_W-1:0]  marker;
+  } oh_word0_t;
+
+  localparam int unsigned OH_WORD0_BITS = $bits(oh_word0_t);
+
+  // Check that the fields of oh_word0_t sit at the OH_*_LSB positions
+  localparam bit OH_WORD0_PLACED = OH_MARKER_LSB == 0
+      && OH_FC_LSB == OH_MARKER_LSB + OH_MARKER_W
+      && OH_MODE_LSB == OH_FC_LSB + OH_FC_W
+      && OH_BDI_LSB == OH_MODE_LSB + OH_MODE_W
+      && OH_BEI_LSB == OH_BDI_LSB + OH_BDI_W
+      && OH_GCC_CNT_LSB == OH_BEI_LSB + OH_BEI_W
+      && OH_GCC_LSB == OH_GCC_CNT_LSB + OH_GCC_CNT_W
+      && OH_WORD0_BITS == INFO_W;
+
   // Scrambler state bit i holds sequence bit b(base - 1 - i), where base is
   // the sequence index of information bit 0 of the word. Word 0 has base -128.
 

@@ -64,9 +64,9 @@ module acf_rx_deframer
   logic       [      GCC_COUNT_W-1:0] gcc_count_frame;
   logic                               overhead_valid_q3;
   logic       [          OH_FC_W-1:0] frame_counter_q3;
-  // Reserved mode ID bits are ignored on receive
+  // The marker, the upper BDI bits and the reserved mode ID bits are ignored on receive
   /* verilator lint_off UNUSEDSIGNAL */
-  mode_id_t                           mode_id_field;
+  oh_word0_t                          word0;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                               bypass_mismatch_q3;
   logic                               bdi_q3;
@@ -85,6 +85,10 @@ module acf_rx_deframer
   logic                               gcc_write_valid_q;
   logic       [       GCC_BYTE_W-1:0] gcc_write_data_q;
   logic                               gcc_write_drop;
+
+  if (!OH_WORD0_PLACED) begin : g_layout_check
+    $error("acf_rx_deframer expects oh_word0_t to follow the OH_*_LSB positions");
+  end
 
   // Stage 1: delete parity and fetch the keystream of both row pairs
 
@@ -198,8 +202,8 @@ module acf_rx_deframer
   assign frame_word1 = frame_word1_next |
       (valid_q2 & gcc_word0_seen_q & (word_q2 == WORD_IDX_W'(1)) & ~rx_srst);
   assign word1_gcc = frame_word1_next ? next_info_q2[GCC_WORD1_W-1:0] : info_q2[GCC_WORD1_W-1:0];
-  assign mode_id_field = info_q2[OH_MODE_LSB+:OH_MODE_W];
-  assign gcc_count_field = info_q2[OH_GCC_CNT_LSB+:OH_GCC_CNT_W];
+  assign word0 = info_q2;
+  assign gcc_count_field = word0.gcc_count;
 
   // Clamp the GCC count
   always_comb begin
@@ -224,10 +228,10 @@ module acf_rx_deframer
   // loads, against the value that the output merge took for this frame.
   always_ff @(posedge clk) begin
     if (frame_word0) begin
-      frame_counter_q3 <= info_q2[OH_FC_LSB+:OH_FC_W];
-      bypass_mismatch_q3 <= mode_id_field.fec_bypass != ctl_deframer_fec_bypass;
-      bdi_q3 <= info_q2[OH_BDI_LSB];
-      bei_q3 <= info_q2[OH_BEI_LSB+:OH_BEI_W];
+      frame_counter_q3 <= word0.frame_counter;
+      bypass_mismatch_q3 <= word0.mode_id.fec_bypass != ctl_deframer_fec_bypass;
+      bdi_q3 <= word0.bdi[0];
+      bei_q3 <= word0.bei;
     end
   end
 
@@ -235,7 +239,7 @@ module acf_rx_deframer
   always_ff @(posedge clk) begin
     if (frame_word0) begin
       gcc_count_q3 <= gcc_count_clamped;
-      gcc_bits_q3[GCC_WORD0_W-1:0] <= info_q2[OH_GCC_LSB+:GCC_WORD0_W];
+      gcc_bits_q3[GCC_WORD0_W-1:0] <= word0.gcc;
     end
     if (frame_word1) begin
       gcc_bits_q3[GCC_W-1:GCC_WORD0_W] <= word1_gcc;
@@ -323,11 +327,11 @@ module acf_rx_deframer
       .srst            (rx_srst),
       .frame_valid     (frame_word0),
       .frame_first     (reference_lost_q),
-      .frame_cur_chan  (mode_id_field.cur_chan),
-      .frame_ann_valid (mode_id_field.ann_valid),
-      .frame_ann_chan  (mode_id_field.ann_chan),
-      .frame_ann_fc    (mode_id_field.ann_fc),
-      .frame_multiframe(info_q2[OH_FC_LSB+:MULTIFRAME_W]),
+      .frame_cur_chan  (word0.mode_id.cur_chan),
+      .frame_ann_valid (word0.mode_id.ann_valid),
+      .frame_ann_chan  (word0.mode_id.ann_chan),
+      .frame_ann_fc    (word0.mode_id.ann_fc),
+      .frame_multiframe(word0.frame_counter[MULTIFRAME_W-1:0]),
       .chan_q          (deframer_client_chan)
   );
 

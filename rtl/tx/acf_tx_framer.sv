@@ -37,9 +37,14 @@ module acf_tx_framer
 
   mode_id_t                     mode_id;
   logic       [      GCC_W-1:0] gcc_bits;
+  oh_word0_t                    word0;
   logic       [     INFO_W-1:0] overhead;
   logic       [     INFO_W-1:0] payload_mask;
   logic       [     INFO_W-1:0] scrambled;
+
+  if (!OH_WORD0_PLACED) begin : g_layout_check
+    $error("acf_tx_framer expects oh_word0_t to follow the OH_*_LSB positions");
+  end
 
   // Stage 1: register the word and its keystream
 
@@ -120,16 +125,22 @@ module acf_tx_framer
 
   assign gcc_bits = gcc_bytes_q1;
 
-  // Place the overhead fields of words 0 and 1
+  // Fill the fields of word 0
+  always_comb begin
+    word0               = '0;
+    word0.frame_counter = frame_counter_q1;
+    word0.mode_id       = mode_id;
+    word0.bdi           = OH_BDI_W'(bdi_q1);
+    word0.bei           = bei_q1;
+    word0.gcc_count     = OH_GCC_CNT_W'(gcc_count_q1);
+    word0.gcc           = gcc_bits[GCC_WORD0_W-1:0];
+  end
+
+  // Place the overhead of words 0 and 1
   always_comb begin
     overhead = '0;
     if (word_q1 == '0) begin
-      overhead[OH_FC_LSB+:OH_FC_W] = frame_counter_q1;
-      overhead[OH_MODE_LSB+:OH_MODE_W] = mode_id;
-      overhead[OH_BDI_LSB] = bdi_q1;
-      overhead[OH_BEI_LSB+:OH_BEI_W] = bei_q1;
-      overhead[OH_GCC_CNT_LSB+:OH_GCC_CNT_W] = OH_GCC_CNT_W'(gcc_count_q1);
-      overhead[OH_GCC_LSB+:GCC_WORD0_W] = gcc_bits[GCC_WORD0_W-1:0];
+      overhead = word0;
     end else if (word_q1 == WORD_IDX_W'(1)) begin
       overhead[GCC_WORD1_W-1:0] = gcc_bits[GCC_W-1:GCC_WORD0_W];
     end
