@@ -1,11 +1,6 @@
-rtl/pkg/acf_pkg.sv
-rtl/core/acf_gf_pkg.sv
+-f rtl/core/acf_dec_lane.f
 rtl/core/acf_core_pkg.sv
 rtl/core/acf_upd_path_pkg.sv
-rtl/core/acf_gf_inv_rom.sv
-rtl/core/acf_gf_log_rom.sv
-rtl/core/acf_cubic_root_rom.sv
-rtl/core/acf_dec_lane.sv
 rtl/core/acf_set_mem.sv
 rtl/core/acf_lane_read_mux.sv
 rtl/core/acf_gen_buffer.sv

@@ -4,12 +4,4 @@ rtl/core/acf_window_mem_pkg.sv
 rtl/common/acf_reset_stage.sv
 rtl/common/acf_ram_sp.sv
 rtl/common/acf_onehot_decode.sv
-rtl/core/acf_delay_line.sv
-rtl/core/acf_fm_bank.sv
-rtl/core/acf_fm_read.sv
-rtl/core/acf_flip_map.sv
-rtl/core/acf_block_table.sv
-rtl/core/acf_out_seq.sv
-rtl/core/acf_close_store.sv
-rtl/core/acf_out_merge.sv
-rtl/core/acf_window_mem.sv
+-f rtl/core/acf_window_mem_modules.f
