@@ -256,7 +256,7 @@ $(SYN_TOP_NETLIST): $(SYN_NETLISTS) $(RTL_FILES) syn/acf_synth.f syn/unit_synth.
 
 # Keep the paths between a unit's ports and its first and last flops, as
 # logic or, above the size limit, as a timing model
-$(SYN_DIR)/%_model.txt: $(SYN_DIR)/%_syn.v syn/unit_ilm.tcl syn/unit_etm.tcl
+$(SYN_DIR)/%_model.txt: $(SYN_DIR)/%_syn.v syn/unit_ilm.tcl syn/unit_etm.tcl syn/sta_setup.tcl
 	$(SYN_ENV) UNIT=$(*F) UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(call syn_boxes,$(*F))" \
 	  yosys -q -l $(@D)/ilm.log -c syn/unit_ilm.tcl
 	@grep "^unit_ilm: .* cells" $(@D)/ilm.log
@@ -284,7 +284,7 @@ $(SYN_DIR)/acf_flip_map/acf_flip_map_syn.v: $(call syn_boxes,acf_flip_map)
 
 # Time one unit on its own
 .SECONDEXPANSION:
-$(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl
+$(SYN_DIR)/%/sta.log: $(SYN_DIR)/%/$$*_syn.v syn/unit_sta.tcl syn/sta_setup.tcl
 	$(SYN_ENV) UNIT=$* UNIT_SYN_DIR=$(@D) UNIT_BOXES="$(call syn_boxes,$*)" \
 	  sta -no_splash -exit syn/unit_sta.tcl > $@
 	@grep "^unit_sta:" $@

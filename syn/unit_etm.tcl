@@ -4,14 +4,12 @@ set unit $::env(UNIT)
 set out_dir $::env(UNIT_SYN_DIR)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
+source [file join [file dirname [info script]] sta_setup.tcl]
+
 suppress_msg 1212
 
 # Load the libraries unpacked by unit_synth.tcl, the boxes and the netlist
-foreach lib [glob $out_dir/asap7sc7p5t_*.lib] {
-  read_liberty $lib
-}
-read_liberty [lindex [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib] 0]
-read_liberty $lib_dir/fakeram7_256x256.lib
+read_asap7_libraries $out_dir $lib_dir 1
 if {[info exists ::env(UNIT_BOXES)]} {
   foreach netlist $::env(UNIT_BOXES) {
     read_verilog $netlist
