@@ -2,12 +2,5 @@
 rtl/pkg/acf_pkg.sv
 rtl/core/acf_core_pkg.sv
 rtl/core/acf_upd_path_pkg.sv
-rtl/core/acf_accept_group.sv
-rtl/core/acf_accept_syn_mux.sv
-rtl/core/acf_accept_fm_mux.sv
-rtl/core/acf_accept_rank.sv
-rtl/core/acf_accept_word_mask.sv
-rtl/core/acf_accept_fm_port.sv
-rtl/core/acf_accept.sv
-rtl/core/acf_syn_queue.sv
+-f rtl/core/acf_accept_modules.f
 syn/acf_accept_unit.sv

@@ -4,14 +4,7 @@ rtl/core/acf_upd_path_pkg.sv
 rtl/core/acf_set_mem.sv
 rtl/core/acf_lane_read_mux.sv
 rtl/core/acf_gen_buffer.sv
-rtl/core/acf_accept_group.sv
-rtl/core/acf_accept_syn_mux.sv
-rtl/core/acf_accept_fm_mux.sv
-rtl/core/acf_accept_rank.sv
-rtl/core/acf_accept_word_mask.sv
-rtl/core/acf_accept_fm_port.sv
-rtl/core/acf_accept.sv
-rtl/core/acf_syn_queue.sv
+-f rtl/core/acf_accept_modules.f
 rtl/core/acf_set_write.sv
 rtl/core/acf_retire_scan.sv
 rtl/core/acf_upd_path.sv
