@@ -633,6 +633,8 @@ direction. The rank counts every group, whatever happens to it.
 The request stages form the groups, their ranks and their values from the
 lane results alone, because nothing in them depends on the queues. The
 acceptance cycle then only compares ranks with occupancies and selects.
+``acf_accept_pipe`` holds the two request stages (``acf_accept_group`` and
+``acf_accept_rank``) and the acceptance cycle (``acf_accept``).
 
 Acceptance rule
 ~~~~~~~~~~~~~~~

@@ -27,90 +27,37 @@ module acf_accept_unit
     output logic            [      LANES-1:0]                  accept_deferred
 );
 
-  logic group_rank_valid_q1;
-  logic group_rank_parity_q1;
-  logic group_rank_closing_q1;
-  logic [FM_ADDR_W-1:0] group_rank_forward_addr_q1;
-  logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1;
-  flip_group_t [REQS-1:0] group_rank_flip_q1;
-  logic rank_accept_valid_q2;
-  flip_rank_t [REQS-1:0] rank_accept_flip_q2;
-  syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_syn_q2;
-  syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_value_q2;
-  fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] rank_accept_fm_q2;
-  cs_cand_t [CS_DEPTH-1:0] rank_accept_cs_q2;
-  logic flush_q;
   logic [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic accept_valid;
   logic [REQS-1:0] accept_flip;
   /* verilator lint_on UNUSEDSIGNAL */
   syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port;
 
-  // Register the core flush as the update path does
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_q <= 1'b0;
-    end else begin
-      flush_q <= sched_core_flush_early;
-    end
-  end
-
-  acf_accept_group u_accept_group (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .sched_core_flush_early     (sched_core_flush_early),
-      .lane_group_valid           (lane_group_valid),
-      .lane_out_result            (lane_out_result),
-      .lane_group_issue           (lane_group_issue),
-      .slot_column_kind           (slot_column_kind),
-      .slot_decoded               (slot_decoded),
-      .slot_backward              (slot_backward),
-      .cross_backward             (cross_backward),
-      .cross_forward              (cross_forward),
-      .group_rank_valid_q1        (group_rank_valid_q1),
-      .group_rank_parity_q1       (group_rank_parity_q1),
-      .group_rank_closing_q1      (group_rank_closing_q1),
-      .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
-      .group_rank_order_q1        (group_rank_order_q1),
-      .group_rank_flip_q1         (group_rank_flip_q1)
-  );
-
-  acf_accept_rank u_accept_rank (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .sched_core_flush_early     (sched_core_flush_early),
-      .group_rank_valid_q1        (group_rank_valid_q1),
-      .group_rank_parity_q1       (group_rank_parity_q1),
-      .group_rank_closing_q1      (group_rank_closing_q1),
-      .group_rank_forward_addr_q1 (group_rank_forward_addr_q1),
-      .group_rank_order_q1        (group_rank_order_q1),
-      .group_rank_flip_q1         (group_rank_flip_q1),
-      .rank_accept_valid_q2       (rank_accept_valid_q2),
-      .rank_accept_flip_q2        (rank_accept_flip_q2),
-      .rank_accept_syn_q2         (rank_accept_syn_q2),
-      .rank_accept_value_q2       (rank_accept_value_q2),
-      .rank_accept_fm_q2          (rank_accept_fm_q2),
-      .rank_accept_cs_q2          (rank_accept_cs_q2)
-  );
-
-  acf_accept u_accept (
-      .rank_accept_valid_q2(rank_accept_valid_q2 && !sched_core_flush),
-      .accept_chunk        (accept_chunk),
-      .rank_accept_flip_q2 (rank_accept_flip_q2),
-      .rank_accept_syn_q2  (rank_accept_syn_q2),
-      .rank_accept_value_q2(rank_accept_value_q2),
-      .rank_accept_fm_q2   (rank_accept_fm_q2),
-      .rank_accept_cs_q2   (rank_accept_cs_q2),
-      .window_upd_cs_free  (window_upd_cs_free),
-      .syn_queue_occ       (syn_queue_occ),
-      .window_upd_fm_state (window_upd_fm_state),
-      .accept_flip         (accept_flip),
-      .accept_deferred     (accept_deferred),
-      .accept_own          (accept_own),
-      .accept_syn_port     (accept_syn_port),
-      .accept_stored       (accept_stored),
-      .upd_window_fm_port  (upd_window_fm_port),
-      .upd_window_cs_port  (upd_window_cs_port)
+  acf_accept_pipe u_accept_pipe (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_core_flush_early(sched_core_flush_early),
+      .lane_group_valid      (lane_group_valid),
+      .lane_out_result       (lane_out_result),
+      .lane_group_issue      (lane_group_issue),
+      .accept_chunk          (accept_chunk),
+      .slot_column_kind      (slot_column_kind),
+      .slot_decoded          (slot_decoded),
+      .slot_backward         (slot_backward),
+      .cross_backward        (cross_backward),
+      .cross_forward         (cross_forward),
+      .syn_queue_occ         (syn_queue_occ),
+      .window_upd_fm_state   (window_upd_fm_state),
+      .window_upd_cs_free    (window_upd_cs_free),
+      .accept_valid          (accept_valid),
+      .accept_flip           (accept_flip),
+      .accept_deferred       (accept_deferred),
+      .accept_own            (accept_own),
+      .accept_syn_port       (accept_syn_port),
+      .upd_window_fm_port    (upd_window_fm_port),
+      .accept_stored         (accept_stored),
+      .upd_window_cs_port    (upd_window_cs_port)
   );
 
   for (genvar queue = 0; queue < SYN_QUEUES; queue++) begin : g_queue

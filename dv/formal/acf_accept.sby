@@ -10,9 +10,9 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top acf_accept_formal acf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_accept_word_mask.sv acf_accept_syn_mux.sv acf_accept_fm_mux.sv acf_accept_fm_port.sv acf_accept_group.sv acf_accept_rank.sv acf_accept.sv acf_accept_chk.sv acf_accept_formal.sv
+read_slang -D FORMAL --top acf_accept_formal acf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_accept_word_mask.sv acf_accept_syn_mux.sv acf_accept_fm_mux.sv acf_accept_fm_port.sv acf_accept_group.sv acf_accept_rank.sv acf_accept.sv acf_accept_pipe.sv acf_accept_chk.sv acf_accept_formal.sv
 prep -top acf_accept_formal
-cutpoint w:rank_accept_valid_q2 w:rank_accept_flip_q2 w:rank_accept_syn_q2 w:rank_accept_value_q2 w:rank_accept_fm_q2 w:rank_accept_cs_q2
+cutpoint w:u_accept_pipe.rank_accept_valid_q2 w:u_accept_pipe.rank_accept_flip_q2 w:u_accept_pipe.rank_accept_syn_q2 w:u_accept_pipe.rank_accept_value_q2 w:u_accept_pipe.rank_accept_fm_q2 w:u_accept_pipe.rank_accept_cs_q2
 async2sync
 
 [files]
@@ -26,5 +26,6 @@ ${ACF_SMALL_PKG}/acf_upd_path_pkg.sv
 ../../rtl/core/acf_accept_group.sv
 ../../rtl/core/acf_accept_rank.sv
 ../../rtl/core/acf_accept.sv
+../../rtl/core/acf_accept_pipe.sv
 ../checkers/acf_accept_chk.sv
 acf_accept_formal.sv

@@ -21,65 +21,15 @@ module acf_accept_formal
     input logic            [CS_COUNT_W-1:0]                       window_upd_cs_free
 );
 
-  logic                                                group_rank_valid_q1;
-  logic                                                group_rank_parity_q1;
-  logic                                                group_rank_closing_q1;
-  logic [FM_ADDR_W-1:0]                                group_rank_forward_addr_q1;
-  logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0]      group_rank_order_q1;
-  flip_group_t [REQS-1:0]                              group_rank_flip_q1;
-  logic                                                rank_accept_valid_q2;
-  flip_rank_t [REQS-1:0]                               rank_accept_flip_q2;
-  syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]        rank_accept_syn_q2;
-  syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]              rank_accept_value_q2;
-  fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0]            rank_accept_fm_q2;
-  logic [1:0][ISSUE_IDX_W-1:0]                         issue_q;
-  logic                                                accept_valid;
-  logic [REQS-1:0]                                     accept_flip;
-  logic [LANES-1:0]                                    accept_deferred;
-  own_write_t [LANES-1:0]                              accept_own;
-  syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0]         accept_syn_port;
-  fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0]             upd_window_fm_port;
-  cs_cand_t [CS_DEPTH-1:0]                             rank_accept_cs_q2;
-  logic [REQS-1:0]                                     accept_stored;
-  cs_port_t [CS_DEPTH-1:0]                             upd_window_cs_port;
-
-  acf_accept_group u_accept_group (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .sched_core_flush_early    (sched_core_flush_early),
-      .lane_group_valid          (lane_group_valid),
-      .lane_out_result           (lane_out_result),
-      .lane_group_issue          (lane_group_issue),
-      .slot_column_kind          (slot_column_kind),
-      .slot_decoded              (slot_decoded),
-      .slot_backward             (slot_backward),
-      .cross_backward            (cross_backward),
-      .cross_forward             (cross_forward),
-      .group_rank_valid_q1       (group_rank_valid_q1),
-      .group_rank_parity_q1      (group_rank_parity_q1),
-      .group_rank_closing_q1     (group_rank_closing_q1),
-      .group_rank_forward_addr_q1(group_rank_forward_addr_q1),
-      .group_rank_order_q1       (group_rank_order_q1),
-      .group_rank_flip_q1        (group_rank_flip_q1)
-  );
-
-  acf_accept_rank u_accept_rank (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .sched_core_flush_early    (sched_core_flush_early),
-      .group_rank_valid_q1       (group_rank_valid_q1),
-      .group_rank_parity_q1      (group_rank_parity_q1),
-      .group_rank_closing_q1     (group_rank_closing_q1),
-      .group_rank_forward_addr_q1(group_rank_forward_addr_q1),
-      .group_rank_order_q1       (group_rank_order_q1),
-      .group_rank_flip_q1        (group_rank_flip_q1),
-      .rank_accept_valid_q2      (rank_accept_valid_q2),
-      .rank_accept_flip_q2       (rank_accept_flip_q2),
-      .rank_accept_syn_q2        (rank_accept_syn_q2),
-      .rank_accept_value_q2      (rank_accept_value_q2),
-      .rank_accept_fm_q2         (rank_accept_fm_q2),
-      .rank_accept_cs_q2         (rank_accept_cs_q2)
-  );
+  logic [1:0][ISSUE_IDX_W-1:0]                 issue_q;
+  logic                                        accept_valid;
+  logic [REQS-1:0]                             accept_flip;
+  logic [LANES-1:0]                            accept_deferred;
+  own_write_t [LANES-1:0]                      accept_own;
+  syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port;
+  fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0]     upd_window_fm_port;
+  logic [REQS-1:0]                             accept_stored;
+  cs_port_t [CS_DEPTH-1:0]                     upd_window_cs_port;
 
   // Follow the issue index to the acceptance cycle, as the update path does
   always_ff @(posedge clk) begin
@@ -87,26 +37,30 @@ module acf_accept_formal
     issue_q[1] <= issue_q[0];
   end
 
-  assign accept_valid = rank_accept_valid_q2 && !u_accept_rank.flush_q;
-
-  acf_accept u_accept (
-      .rank_accept_valid_q2(accept_valid),
-      .accept_chunk        (issue_q[1][FM_CHUNK_W-1:0]),
-      .rank_accept_flip_q2 (rank_accept_flip_q2),
-      .rank_accept_syn_q2  (rank_accept_syn_q2),
-      .rank_accept_value_q2(rank_accept_value_q2),
-      .rank_accept_fm_q2   (rank_accept_fm_q2),
-      .syn_queue_occ       (syn_queue_occ),
-      .window_upd_fm_state (window_upd_fm_state),
-      .rank_accept_cs_q2   (rank_accept_cs_q2),
-      .window_upd_cs_free  (window_upd_cs_free),
-      .accept_flip         (accept_flip),
-      .accept_deferred     (accept_deferred),
-      .accept_own          (accept_own),
-      .accept_syn_port     (accept_syn_port),
-      .upd_window_fm_port  (upd_window_fm_port),
-      .accept_stored       (accept_stored),
-      .upd_window_cs_port  (upd_window_cs_port)
+  acf_accept_pipe u_accept_pipe (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_core_flush_early(sched_core_flush_early),
+      .lane_group_valid      (lane_group_valid),
+      .lane_out_result       (lane_out_result),
+      .lane_group_issue      (lane_group_issue),
+      .accept_chunk          (issue_q[1][FM_CHUNK_W-1:0]),
+      .slot_column_kind      (slot_column_kind),
+      .slot_decoded          (slot_decoded),
+      .slot_backward         (slot_backward),
+      .cross_backward        (cross_backward),
+      .cross_forward         (cross_forward),
+      .syn_queue_occ         (syn_queue_occ),
+      .window_upd_fm_state   (window_upd_fm_state),
+      .window_upd_cs_free    (window_upd_cs_free),
+      .accept_valid          (accept_valid),
+      .accept_flip           (accept_flip),
+      .accept_deferred       (accept_deferred),
+      .accept_own            (accept_own),
+      .accept_syn_port       (accept_syn_port),
+      .upd_window_fm_port    (upd_window_fm_port),
+      .accept_stored         (accept_stored),
+      .upd_window_cs_port    (upd_window_cs_port)
   );
 
   // Stage invariants
@@ -278,13 +232,13 @@ module acf_accept_formal
   always_comb begin
     stage_one_ok = issue_q[0] == checker_inst.held_q1.issue
         && closing_q[0] == (checker_inst.held_q1.kind == FLIP_CLOSE);
-    if (group_rank_valid_q1) begin
+    if (u_accept_pipe.group_rank_valid_q1) begin
       if (!placed_ok_q1) stage_one_ok = 1'b0;
-      if (group_rank_parity_q1 != checker_inst.held_q1.issue[0]) stage_one_ok = 1'b0;
-      if (group_rank_closing_q1 != (checker_inst.held_q1.kind == FLIP_CLOSE)) stage_one_ok = 1'b0;
+      if (u_accept_pipe.group_rank_parity_q1 != checker_inst.held_q1.issue[0]) stage_one_ok = 1'b0;
+      if (u_accept_pipe.group_rank_closing_q1 != (checker_inst.held_q1.kind == FLIP_CLOSE)) stage_one_ok = 1'b0;
       for (int index = 0; index < REQS; index++) begin
         flip_group_t flip;
-        flip = group_rank_flip_q1[index];
+        flip = u_accept_pipe.group_rank_flip_q1[index];
         if (flip.eligible != checker_inst.placed_q1[index].eligible
             || flip.leader != checker_inst.placed_q1[index].lead) begin
           stage_one_ok = 1'b0;
@@ -303,7 +257,7 @@ module acf_accept_formal
           end
           if (!checker_inst.placed_q1[index].backward
               && (flip.fm_bit != checker_inst.placed_q1[index].fm_position
-              || group_rank_forward_addr_q1 != checker_inst.placed_q1[index].fm_address)) begin
+              || u_accept_pipe.group_rank_forward_addr_q1 != checker_inst.placed_q1[index].fm_address)) begin
             stage_one_ok = 1'b0;
           end
         end
@@ -313,7 +267,7 @@ module acf_accept_formal
           for (int second = 0; second < MAX_FLIPS; second++) begin
             if (checker_inst.placed_q1[lane*MAX_FLIPS+first].eligible
                 && checker_inst.placed_q1[lane*MAX_FLIPS+second].eligible
-                && group_rank_order_q1[lane][first][second]
+                && u_accept_pipe.group_rank_order_q1[lane][first][second]
                 != (checker_inst.placed_q1[lane*MAX_FLIPS+first].position
                 < checker_inst.placed_q1[lane*MAX_FLIPS+second].position)) begin
               stage_one_ok = 1'b0;
@@ -327,11 +281,11 @@ module acf_accept_formal
   // Compare the flips of the second request stage with the checker's placement
   always_comb begin
     stage_two_ok = 1'b1;
-    if (rank_accept_valid_q2) begin
+    if (u_accept_pipe.rank_accept_valid_q2) begin
       if (!placed_ok_q2) stage_two_ok = 1'b0;
       for (int index = 0; index < REQS; index++) begin
         flip_rank_t flip;
-        flip = rank_accept_flip_q2[index];
+        flip = u_accept_pipe.rank_accept_flip_q2[index];
         if (flip.eligible != checker_inst.placed_q2[index].eligible) stage_two_ok = 1'b0;
         if (checker_inst.placed_q2[index].eligible) begin
           if (flip.forward == checker_inst.placed_q2[index].backward
@@ -362,20 +316,20 @@ module acf_accept_formal
   // Compare the syndrome queue ports with the ranks of the checker's placement
   always_comb begin
     stage_two_syn_ok = 1'b1;
-    if (rank_accept_valid_q2) begin
+    if (u_accept_pipe.rank_accept_valid_q2) begin
       for (int queue = 0; queue < SYN_QUEUES; queue++) begin
         for (int port = 0; port < SYN_NEW_MAX; port++) begin
-          if (rank_accept_syn_q2[queue][port].valid != syn_port_q2[queue][port]) stage_two_syn_ok = 1'b0;
+          if (u_accept_pipe.rank_accept_syn_q2[queue][port].valid != syn_port_q2[queue][port]) stage_two_syn_ok = 1'b0;
         end
       end
       for (int index = 0; index < REQS; index++) begin
         for (int port = 0; port < SYN_NEW_MAX; port++) begin
           if (checker_inst.placed_q2[index].lead && syn_rank_q2[index] == RANK_W'(port)) begin
-            if (rank_accept_syn_q2[checker_inst.placed_q2[index].syn_queue][port].lead
+            if (u_accept_pipe.rank_accept_syn_q2[checker_inst.placed_q2[index].syn_queue][port].lead
                 != FLIP_IDX_W'(index)
-                || rank_accept_syn_q2[checker_inst.placed_q2[index].syn_queue][port].word
+                || u_accept_pipe.rank_accept_syn_q2[checker_inst.placed_q2[index].syn_queue][port].word
                 != checker_inst.placed_q2[index].syn_word
-                || rank_accept_value_q2[checker_inst.placed_q2[index].syn_queue][port]
+                || u_accept_pipe.rank_accept_value_q2[checker_inst.placed_q2[index].syn_queue][port]
                 != checker_inst.placed_q2[index].syn_value) begin
               stage_two_syn_ok = 1'b0;
             end
@@ -389,11 +343,11 @@ module acf_accept_formal
   // Compare the flip-map queue ports with the ranks of the checker's placement
   always_comb begin
     stage_two_fm_ok = 1'b1;
-    if (rank_accept_valid_q2) begin
+    if (u_accept_pipe.rank_accept_valid_q2) begin
       for (int bank = 0; bank < FM_BANKS; bank++) begin
         for (int port = 0; port < FM_NEW_MAX; port++) begin
           fm_group_t group;
-          group = rank_accept_fm_q2[bank][port];
+          group = u_accept_pipe.rank_accept_fm_q2[bank][port];
           if (group.valid != (group_port_q2[bank][port] || word_port_q2[bank][port])
               || group.forward != word_port_q2[bank][port]
               || group.keep != (word_port_q2[bank][port] && closing_q[1])) begin
@@ -404,7 +358,7 @@ module acf_accept_formal
       for (int index = 0; index < REQS; index++) begin
         for (int port = 0; port < FM_NEW_MAX; port++) begin
           fm_group_t group;
-          group = rank_accept_fm_q2[checker_inst.placed_q2[index].fm_bank][port];
+          group = u_accept_pipe.rank_accept_fm_q2[checker_inst.placed_q2[index].fm_bank][port];
           if (checker_inst.placed_q2[index].lead && checker_inst.placed_q2[index].backward
               && fm_rank_q2[index] == RANK_W'(port)
               && (group.lead != FLIP_IDX_W'(index)

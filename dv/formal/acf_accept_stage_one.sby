@@ -8,7 +8,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D ACCEPT_STAGE_ONE --top acf_accept_formal acf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_accept_word_mask.sv acf_accept_syn_mux.sv acf_accept_fm_mux.sv acf_accept_fm_port.sv acf_accept_group.sv acf_accept_rank.sv acf_accept.sv acf_accept_chk.sv acf_accept_formal.sv
+read_slang -D FORMAL -D ACCEPT_STAGE_ONE --top acf_accept_formal acf_pkg.sv acf_core_pkg.sv acf_upd_path_pkg.sv acf_accept_word_mask.sv acf_accept_syn_mux.sv acf_accept_fm_mux.sv acf_accept_fm_port.sv acf_accept_group.sv acf_accept_rank.sv acf_accept.sv acf_accept_pipe.sv acf_accept_chk.sv acf_accept_formal.sv
 prep -top acf_accept_formal
 async2sync
 
@@ -23,5 +23,6 @@ ${ACF_SMALL_PKG}/acf_upd_path_pkg.sv
 ../../rtl/core/acf_accept_group.sv
 ../../rtl/core/acf_accept_rank.sv
 ../../rtl/core/acf_accept.sv
+../../rtl/core/acf_accept_pipe.sv
 ../checkers/acf_accept_chk.sv
 acf_accept_formal.sv

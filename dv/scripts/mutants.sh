@@ -26,7 +26,7 @@ declare -A unit_list=(
   [upd_path]="rtl/core/acf_set_mem.sv rtl/core/acf_lane_read_mux.sv rtl/core/acf_gen_buffer.sv
     rtl/core/acf_accept_group.sv rtl/core/acf_accept_rank.sv rtl/core/acf_accept.sv
     rtl/core/acf_accept_syn_mux.sv rtl/core/acf_accept_fm_mux.sv rtl/core/acf_accept_word_mask.sv
-    rtl/core/acf_accept_fm_port.sv
+    rtl/core/acf_accept_fm_port.sv rtl/core/acf_accept_pipe.sv
     rtl/core/acf_syn_queue.sv rtl/core/acf_set_write.sv rtl/core/acf_retire_scan.sv
     rtl/core/acf_upd_path.sv"
   [window_mem]="rtl/core/acf_delay_line.sv rtl/core/acf_fm_bank.sv rtl/core/acf_fm_read.sv

@@ -4,44 +4,59 @@ module acf_accept
   import acf_pkg::*;
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
-(
+#(
+    parameter  int unsigned LANE_COUNT = LANES,
+    parameter  int unsigned QUEUES     = SYN_QUEUES,
+    localparam int unsigned FLIPS      = LANE_COUNT * MAX_FLIPS,
+    localparam int unsigned BANKS      = LANE_COUNT * FM_COLS,
+    localparam int unsigned CHUNK_W    = $clog2(FM_SEG_W / LANE_COUNT)
+) (
     input  logic                                                rank_accept_valid_q2,
-    input  logic            [FM_CHUNK_W-1:0]                    accept_chunk,
-    input  flip_rank_t      [      REQS-1:0]                    rank_accept_flip_q2,
-    input  syn_group_t      [SYN_QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_syn_q2,
-    input  syn_t            [SYN_QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_value_q2,
-    input  fm_group_t       [  FM_BANKS-1:0][   FM_NEW_MAX-1:0] rank_accept_fm_q2,
-    input  logic            [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
-    input  fm_queue_state_t [  FM_BANKS-1:0]                    window_upd_fm_state,
+    input  logic            [   CHUNK_W-1:0]                    accept_chunk,
+    input  flip_rank_t      [     FLIPS-1:0]                    rank_accept_flip_q2,
+    input  syn_group_t      [    QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_syn_q2,
+    input  syn_t            [    QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_value_q2,
+    input  fm_group_t       [     BANKS-1:0][   FM_NEW_MAX-1:0] rank_accept_fm_q2,
+    input  logic            [    QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
+    input  fm_queue_state_t [     BANKS-1:0]                    window_upd_fm_state,
     input  cs_cand_t        [  CS_DEPTH-1:0]                    rank_accept_cs_q2,
     input  logic            [CS_COUNT_W-1:0]                    window_upd_cs_free,
-    output logic            [      REQS-1:0]                    accept_flip,
-    output logic            [     LANES-1:0]                    accept_deferred,
-    output own_write_t      [     LANES-1:0]                    accept_own,
-    output syn_port_t       [SYN_QUEUES-1:0][  SYN_NEW_MAX-1:0] accept_syn_port,
-    output fm_port_t        [  FM_BANKS-1:0][   FM_NEW_MAX-1:0] upd_window_fm_port,
-    output logic            [      REQS-1:0]                    accept_stored,
+    output logic            [     FLIPS-1:0]                    accept_flip,
+    output logic            [LANE_COUNT-1:0]                    accept_deferred,
+    output own_write_t      [LANE_COUNT-1:0]                    accept_own,
+    output syn_port_t       [    QUEUES-1:0][  SYN_NEW_MAX-1:0] accept_syn_port,
+    output fm_port_t        [     BANKS-1:0][   FM_NEW_MAX-1:0] upd_window_fm_port,
+    output logic            [     FLIPS-1:0]                    accept_stored,
     output cs_port_t        [  CS_DEPTH-1:0]                    upd_window_cs_port
 );
 
+  localparam int unsigned PAIRS = LANE_COUNT / 2;
+  localparam int unsigned CHUNKS = FM_SEG_W / LANE_COUNT;
+
+  // The lanes come in pairs, and two issue cycles of them fill the flip-map rows
+  if (LANE_COUNT < 2 || LANE_COUNT % 2 != 0 || LANE_COUNT > LANES || FM_ROWS != LANES
+      || QUEUES > SYN_QUEUES) begin : g_shape_check
+    $error("acf_accept expects an even LANE_COUNT up to LANES and at most SYN_QUEUES queues");
+  end
+
   logic valid;
-  logic [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] syn_fits;
-  logic [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_merge;
-  logic [FM_BANKS-1:0][FM_NEW_MAX-1:0] fm_fits;
-  logic [REQS-1:0] syn_ok;
-  logic [REQS-1:0] fm_ok;
-  logic [REQS-1:0] group_ok;
-  logic [LANE_PAIRS-1:0][FM_COLS-1:0] word_any;
-  logic [LANE_PAIRS-1:0][FM_COLS-1:0][FM_SEG_W-1:0] word_mask;
-  logic [1:0][FM_CHUNK_W-1:0] chunk;
-  logic [LANE_PAIRS-1:0][FM_COLS-1:0][2*MAX_FLIPS-1:0] word_passed;
-  logic [REQS-1:0][FM_SEG_BIT_W-1:0] flip_bit;
+  logic [QUEUES-1:0][SYN_NEW_MAX-1:0] syn_fits;
+  logic [BANKS-1:0][FM_NEW_MAX-1:0] fm_merge;
+  logic [BANKS-1:0][FM_NEW_MAX-1:0] fm_fits;
+  logic [FLIPS-1:0] syn_ok;
+  logic [FLIPS-1:0] fm_ok;
+  logic [FLIPS-1:0] group_ok;
+  logic [PAIRS-1:0][FM_COLS-1:0] word_any;
+  logic [PAIRS-1:0][FM_COLS-1:0][FM_SEG_W-1:0] word_mask;
+  logic [1:0][CHUNK_W-1:0] chunk;
+  logic [PAIRS-1:0][FM_COLS-1:0][2*MAX_FLIPS-1:0] word_passed;
+  logic [FLIPS-1:0][FM_SEG_BIT_W-1:0] flip_bit;
 
   assign valid = rank_accept_valid_q2;
 
   // Compare each rank with the room left once the head has gone
   always_comb begin
-    for (int queue = 0; queue < SYN_QUEUES; queue++) begin
+    for (int queue = 0; queue < QUEUES; queue++) begin
       logic pop;
       pop = syn_queue_occ[queue] != '0;
       for (int rank = 0; rank < SYN_NEW_MAX; rank++) begin
@@ -53,7 +68,7 @@ module acf_accept
 
   // Merge into the flip-map tail or compare with the room left, less what a forward word keeps
   always_comb begin
-    for (int bank = 0; bank < FM_BANKS; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       fm_queue_state_t state;
       logic tail;
       logic merged;
@@ -74,7 +89,7 @@ module acf_accept
 
   // Look up the fit of each flip's groups
   always_comb begin
-    for (int index = 0; index < REQS; index++) begin
+    for (int index = 0; index < FLIPS; index++) begin
       syn_ok[index] = rank_accept_flip_q2[index].syn_rank != RANK_OVER
           && syn_fits[rank_accept_flip_q2[index].syn_queue][rank_accept_flip_q2[index].syn_rank[0]];
       fm_ok[index] = rank_accept_flip_q2[index].fm_rank != RANK_OVER
@@ -84,16 +99,16 @@ module acf_accept
 
   // Accept a syndrome group when the flip-map groups of all its flips fit
   always_comb begin
-    for (int lead = 0; lead < REQS; lead++) begin
+    for (int lead = 0; lead < FLIPS; lead++) begin
       group_ok[lead] = syn_ok[lead];
-      for (int index = lead; index < REQS; index++) begin
+      for (int index = lead; index < FLIPS; index++) begin
         if (rank_accept_flip_q2[index].eligible && !fm_ok[index]
             && rank_accept_flip_q2[index].lead == FLIP_IDX_W'(lead)) begin
           group_ok[lead] = 1'b0;
         end
       end
     end
-    for (int index = 0; index < REQS; index++) begin
+    for (int index = 0; index < FLIPS; index++) begin
       accept_flip[index] = valid && rank_accept_flip_q2[index].eligible
           && group_ok[rank_accept_flip_q2[index].lead];
     end
@@ -101,7 +116,7 @@ module acf_accept
 
   // Keep the closing flips that were not accepted when the store has room for their rank
   always_comb begin
-    for (int index = 0; index < REQS; index++) begin
+    for (int index = 0; index < FLIPS; index++) begin
       accept_stored[index] = valid && rank_accept_flip_q2[index].closing && !accept_flip[index]
           && rank_accept_flip_q2[index].crank < window_upd_cs_free;
     end
@@ -115,7 +130,7 @@ module acf_accept
 
   // Write back the accepted, stored and primer flips into the own syndrome
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < LANE_COUNT; lane++) begin
       accept_own[lane] = '0;
       accept_deferred[lane] = 1'b0;
       for (int slot = 0; slot < MAX_FLIPS; slot++) begin
@@ -136,7 +151,7 @@ module acf_accept
 
   // Hand the accepted syndrome groups to their queues
   always_comb begin
-    for (int queue = 0; queue < SYN_QUEUES; queue++) begin
+    for (int queue = 0; queue < QUEUES; queue++) begin
       for (int rank = 0; rank < SYN_NEW_MAX; rank++) begin
         syn_group_t group;
         group = rank_accept_syn_q2[queue][rank];
@@ -149,7 +164,7 @@ module acf_accept
 
   // Mark the accepted forward flips of each column
   always_comb begin
-    for (int pair = 0; pair < LANE_PAIRS; pair++) begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
       for (int col = 0; col < FM_COLS; col++) begin
         for (int slot = 0; slot < 2 * MAX_FLIPS; slot++) begin
           int unsigned index;
@@ -163,13 +178,13 @@ module acf_accept
 
   // Split out the bit positions of the forward flips
   always_comb begin
-    for (int index = 0; index < REQS; index++) begin
+    for (int index = 0; index < FLIPS; index++) begin
       flip_bit[index] = rank_accept_flip_q2[index].fm_bit;
     end
   end
 
   // Build the forward words from the accepted flips
-  for (genvar pair = 0; pair < LANE_PAIRS; pair++) begin : g_word_pair
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_word_pair
     for (genvar col = 0; col < FM_COLS; col++) begin : g_word_col
       acf_accept_word_mask u_word_mask (
           .passed   (word_passed[pair][col]),
@@ -182,15 +197,17 @@ module acf_accept
 
   // Place a backward group's lanes at the columns of this issue cycle
   assign chunk[0] = accept_chunk;
-  assign chunk[1] = accept_chunk + FM_CHUNK_W'(FM_CHUNKS / 2);
+  assign chunk[1] = accept_chunk + CHUNK_W'(CHUNKS / 2);
 
   // Hand the accepted flip-map groups to their banks
-  for (genvar bank = 0; bank < FM_BANKS; bank++) begin : g_fm_port
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_fm_port
     for (genvar rank = 0; rank < FM_NEW_MAX; rank++) begin : g_rank
-      localparam int unsigned PAIR = (bank / FM_COLS) % LANE_PAIRS;
+      localparam int unsigned PAIR = (bank / FM_COLS) % PAIRS;
       localparam int unsigned COL = bank % FM_COLS;
 
-      acf_accept_fm_port u_fm_port (
+      acf_accept_fm_port #(
+          .LANE_COUNT(LANE_COUNT)
+      ) u_fm_port (
           .valid        (valid),
           .merge        (fm_merge[bank][rank]),
           .group        (rank_accept_fm_q2[bank][rank]),

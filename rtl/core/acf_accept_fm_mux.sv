@@ -4,11 +4,13 @@ module acf_accept_fm_mux
   import acf_pkg::*;
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
-(
-    input  logic      [     REQS-1:0]                pick,
-    input  logic      [     REQS-1:0]                leader,
-    input  logic      [     REQS-1:0][FM_ADDR_W-1:0] addr,
-    input  logic      [     REQS-1:0]                odd_row,
+#(
+    parameter int unsigned FLIPS = REQS
+) (
+    input  logic      [    FLIPS-1:0]                pick,
+    input  logic      [    FLIPS-1:0]                leader,
+    input  logic      [    FLIPS-1:0][FM_ADDR_W-1:0] addr,
+    input  logic      [    FLIPS-1:0]                odd_row,
     input  logic                                     word_pick,
     input  logic      [FM_ADDR_W-1:0]                forward_addr,
     output fm_group_t                                group
@@ -17,7 +19,7 @@ module acf_accept_fm_mux
   // Collect the lanes of the picked flips and the fields of their leader
   always_comb begin
     group = '0;
-    for (int index = 0; index < REQS; index++) begin
+    for (int index = 0; index < FLIPS; index++) begin
       logic lead_pick;
       lead_pick = pick[index] && leader[index];
       group.lanes[flip_lane(index)] = group.lanes[flip_lane(index)] | pick[index];

@@ -20,6 +20,7 @@ rtl/core/acf_accept_rank.sv
 rtl/core/acf_accept_word_mask.sv
 rtl/core/acf_accept_fm_port.sv
 rtl/core/acf_accept.sv
+rtl/core/acf_accept_pipe.sv
 rtl/core/acf_syn_queue.sv
 rtl/core/acf_set_write.sv
 rtl/core/acf_retire_scan.sv

@@ -73,19 +73,6 @@ module acf_upd_path
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic lane_group_valid;
-  logic group_rank_valid_q1;
-  logic group_rank_parity_q1;
-  logic group_rank_closing_q1;
-  logic [FM_ADDR_W-1:0] group_rank_forward_addr_q1;
-  logic [LANES-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] group_rank_order_q1;
-  flip_group_t [REQS-1:0] group_rank_flip_q1;
-  logic rank_accept_valid_q2;
-  flip_rank_t [REQS-1:0] rank_accept_flip_q2;
-  syn_group_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_syn_q2;
-  syn_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] rank_accept_value_q2;
-  fm_group_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] rank_accept_fm_q2;
-  cs_cand_t [CS_DEPTH-1:0] rank_accept_cs_q2;
-
   logic accept_valid;
   logic [ISSUE_IDX_W-1:0] accept_issue;
   logic [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ;
@@ -224,70 +211,36 @@ module acf_upd_path
     end
   end
 
-  // Form groups from the lane results
+  // Take the lane results of an issue cycle
   assign lane_group_valid = pipe_valid_q[LANE_OUT] && (&lane_out_valid) && !flush_q;
 
-  acf_accept_group u_accept_group (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .sched_core_flush_early    (sched_core_flush_early),
-      .lane_group_valid          (lane_group_valid),
-      .lane_out_result           (lane_out_result),
-      .lane_group_issue          (pipe_issue_q[LANE_OUT]),
-      .slot_column_kind          (column_kind_q),
-      .slot_decoded              (decoded_q),
-      .slot_backward             (backward_q),
-      .cross_backward            (cross_group_backward),
-      .cross_forward             (cross_group_forward),
-      .group_rank_valid_q1       (group_rank_valid_q1),
-      .group_rank_parity_q1      (group_rank_parity_q1),
-      .group_rank_closing_q1     (group_rank_closing_q1),
-      .group_rank_forward_addr_q1(group_rank_forward_addr_q1),
-      .group_rank_order_q1       (group_rank_order_q1),
-      .group_rank_flip_q1        (group_rank_flip_q1)
-  );
-
-  // Rank the groups and route them to queue ports
-  acf_accept_rank u_accept_rank (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .sched_core_flush_early    (sched_core_flush_early),
-      .group_rank_valid_q1       (group_rank_valid_q1),
-      .group_rank_parity_q1      (group_rank_parity_q1),
-      .group_rank_closing_q1     (group_rank_closing_q1),
-      .group_rank_forward_addr_q1(group_rank_forward_addr_q1),
-      .group_rank_order_q1       (group_rank_order_q1),
-      .group_rank_flip_q1        (group_rank_flip_q1),
-      .rank_accept_valid_q2      (rank_accept_valid_q2),
-      .rank_accept_flip_q2       (rank_accept_flip_q2),
-      .rank_accept_syn_q2        (rank_accept_syn_q2),
-      .rank_accept_value_q2      (rank_accept_value_q2),
-      .rank_accept_fm_q2         (rank_accept_fm_q2),
-      .rank_accept_cs_q2         (rank_accept_cs_q2)
-  );
-
-  assign accept_valid = rank_accept_valid_q2 && !flush_q;
   assign accept_issue = pipe_issue_q[PIPE_LAST];
 
-  // Compare ranks with the queue room and select
-  acf_accept u_accept (
-      .rank_accept_valid_q2(accept_valid),
-      .accept_chunk        (accept_issue[FM_CHUNK_W-1:0]),
-      .rank_accept_flip_q2 (rank_accept_flip_q2),
-      .rank_accept_syn_q2  (rank_accept_syn_q2),
-      .rank_accept_value_q2(rank_accept_value_q2),
-      .rank_accept_fm_q2   (rank_accept_fm_q2),
-      .syn_queue_occ       (syn_queue_occ),
-      .window_upd_fm_state (window_upd_fm_state),
-      .rank_accept_cs_q2   (rank_accept_cs_q2),
-      .window_upd_cs_free  (window_upd_cs_free),
-      .accept_flip         (accept_flip),
-      .accept_deferred     (accept_deferred),
-      .accept_own          (accept_own),
-      .accept_syn_port     (accept_syn_port),
-      .upd_window_fm_port  (upd_window_fm_port),
-      .accept_stored       (accept_stored),
-      .upd_window_cs_port  (upd_window_cs_port)
+  // Form, rank and accept the groups
+  acf_accept_pipe u_accept_pipe (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_core_flush_early(sched_core_flush_early),
+      .lane_group_valid      (lane_group_valid),
+      .lane_out_result       (lane_out_result),
+      .lane_group_issue      (pipe_issue_q[LANE_OUT]),
+      .accept_chunk          (accept_issue[FM_CHUNK_W-1:0]),
+      .slot_column_kind      (column_kind_q),
+      .slot_decoded          (decoded_q),
+      .slot_backward         (backward_q),
+      .cross_backward        (cross_group_backward),
+      .cross_forward         (cross_group_forward),
+      .syn_queue_occ         (syn_queue_occ),
+      .window_upd_fm_state   (window_upd_fm_state),
+      .window_upd_cs_free    (window_upd_cs_free),
+      .accept_valid          (accept_valid),
+      .accept_flip           (accept_flip),
+      .accept_deferred       (accept_deferred),
+      .accept_own            (accept_own),
+      .accept_syn_port       (accept_syn_port),
+      .upd_window_fm_port    (upd_window_fm_port),
+      .accept_stored         (accept_stored),
+      .upd_window_cs_port    (upd_window_cs_port)
   );
 
   // Backward and forward syndrome queues

@@ -16,7 +16,7 @@ bind acf_dec_core acf_syn_inv_chk u_syn_inv_chk (
     .accept_issue(u_upd_path.accept_issue),
     .accept_flip(u_upd_path.accept_flip),
     .accept_stored(u_upd_path.accept_stored),
-    .rank_accept_flip_q2(u_upd_path.rank_accept_flip_q2),
+    .rank_accept_flip_q2(u_upd_path.u_accept_pipe.rank_accept_flip_q2),
     .accept_own(u_upd_path.accept_own),
     .accept_syn_port(u_upd_path.accept_syn_port),
     .queue_commit(u_upd_path.queue_commit),

@@ -31,9 +31,10 @@ The syndrome queue, the flip-map bank and both request stages register the
 core flush themselves, and the bank also registers its block slot clear. Their
 harnesses therefore drive the value of the next cycle freely
 (`sched_core_flush_early`, `bank_flush_early`, `bank_clear_early`,
-`bank_clear_slot_early`), and the checkers and the acceptance take the unit's
-registered copy. A flush or a clear can fall in any cycle except the first after
-reset, in which the unit is still empty.
+`bank_clear_slot_early`), and the checkers take the unit's registered copy.
+The acceptance pipeline registers a copy of its own for the acceptance cycle.
+A flush or a clear can fall in any cycle except the first after reset, in
+which the unit is still empty.
 
 ## Acceptance at a small size
 
@@ -52,8 +53,9 @@ are not possible, because the lanes of the design come in pairs. No copy is
 committed, so a change of the three packages reaches the proofs at once. The
 fault runs write the copies from their own copy of the tree.
 
-The four acceptance jobs use one harness and one checker. The harness chains
-`acf_accept_group`, `acf_accept_rank` and `acf_accept` and drives the lane
+The four acceptance jobs use one harness and one checker. The harness holds
+`acf_accept_pipe`, the chain of `acf_accept_group`, `acf_accept_rank` and
+`acf_accept` that the update path instantiates, and drives the lane
 results, the slot, the crossing terms and the queue states freely.
 `acf_accept_chk` places every flip again from its position, lane and issue
 cycle, without the design's classification, one cycle ahead of its
