@@ -138,6 +138,26 @@ PNR_UTIL_acf_fm_read := 10
 PNR_UTIL_acf_set_write := 5
 PNR_UTIL_acf_close_store := 25
 
+# Acceptance stages, laid out at 2 lanes, one lane pair, because at 16 lanes
+# each is over 40,000 cells. The lane count also sets the flips and the
+# flip-map rows and banks. The flip and group types keep the lane mask of all
+# 16 lanes, so a reduced stage carries unused mask bits on its pins.
+PNR_UNITS += acf_accept_group acf_accept_rank acf_accept
+
+# Form the groups of 2 lanes, because the 16 lanes have 194,101 cells
+PNR_PARAMS_acf_accept_group := LANE_COUNT 2
+
+# Keep 16 of the 128 syndrome queues as well, because at 2 lanes and 128
+# queues the ranking stage has 14,197 pins and the acceptance cycle 29,869
+PNR_PARAMS_acf_accept_rank := LANE_COUNT 2 QUEUES 16
+PNR_PARAMS_acf_accept := LANE_COUNT 2 QUEUES 16
+
+# Spread the reduced ranking stage (4,117 pins) as the closing store, and the
+# acceptance cycle (10,717 pins, 5,320 of them flip-map port outputs) as the
+# write routing
+PNR_UTIL_acf_accept_rank := 25
+PNR_UTIL_acf_accept := 5
+
 # Start the flow serially and without this make's flags, because its
 # floorplan rules fail under -j
 PNR_FLOW := MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk

@@ -1073,6 +1073,15 @@ took 6 to 8 GB each, so at most one of them ran at a time when memory was short.
    * - acf_close_store, DEPTH 4 (25%)
      - not run
      - added to the list, not yet laid out. 29,290 generic cells and 3,431 pins (``make pnr-count``)
+   * - acf_accept_group, LANE_COUNT 2
+     - not run
+     - added to the list, not yet laid out. 1,047 pins. Its generic count at this size has not been taken
+   * - acf_accept_rank, LANE_COUNT 2 and QUEUES 16 (25%)
+     - not run
+     - added to the list, not yet laid out. 4,117 pins. Its generic count at this size has not been taken
+   * - acf_accept, LANE_COUNT 2 and QUEUES 16 (5%)
+     - not run
+     - added to the list, not yet laid out. 10,717 pins, of which the flip-map port outputs are 5,320. Its generic count at this size has not been taken
 
 A unit that needs a wrapper for layout has one in ``syn/`` under its own name,
 which the flow configuration and ``make pnr-count`` read with the RTL.
@@ -1087,7 +1096,12 @@ where both exist. You get the generic count of a unit at the parameters of its
 layout with ``make pnr-count UNIT=<unit>``, and at full size by adding
 ``PNR_PARAMS_<unit>=`` to the command line. The counts in the table below come
 from that target. Every size parameter defaults to the full size, so the design
-does not change with it.
+does not change with it. For the acceptance stages this was checked outside the
+repository on the Yosys netlists before technology mapping, at full size, against
+the RTL before the parameters. acf_accept_group, acf_accept and the submodules
+give the same netlists, acf_accept_fm_mux an equivalent one. acf_accept_rank
+gives the same netlist except for the names of internal nets, and its
+equivalence check ran out of memory at 11 GB.
 
 A layout at reduced size is not a layout of the unit. It shows that the
 unit's structure places, routes and meets timing with fewer of its repeated
@@ -1114,7 +1128,7 @@ parts, and the full unit still has no layout of its own.
    * - acf_set_write
      - MEMS 3 and BANKS 32, in the list. The module parameters default to SET_MEMS and SET_BANKS. At full size the unit has 90,686 cells and 27,523 pins
    * - acf_accept_group, acf_accept_rank, acf_accept
-     - a lane-count parameter, which the present structure cannot take cleanly. The flip and group types of the update-path package carry a mask of LANES bits, a flip's codeword is formed from the issue index and LANE_IDX_W lane bits, the issue index is sized for 40 issue cycles of 16 lanes, and the flip-map rows and chunks are derived from LANE_PAIRS and LANES. Those types and widths have to follow a module parameter first. The 2-lane package copies that ``dv/formal/small_pkg.py`` writes for the proofs are not a shipped parameter
+     - LANE_COUNT 2, one lane pair, and QUEUES 16 of the 128 syndrome queues for the ranking stage and the acceptance cycle, in the list. With all 128 queues at 2 lanes they have 14,197 and 29,869 pins. The module parameters default to LANES and SYN_QUEUES, and the lane count also sets the flips, the lane pairs and the flip-map rows and banks. At full size the group stage has 194,101 cells and 8,173 pins. ``make pnr-count`` did not finish the other two at full size, because ABC was still running after 35 minutes on their own logic, which it receives as 1,299,731 generic gates in the ranking stage and 294,445 in the acceptance cycle, besides their submodules. The flip and group types of the update-path package keep their mask of 16 lanes and their index widths at the reduced size, so a reduced stage carries unused mask bits on its pins and places a backward flip in the flip-map word by the issue index as at 16 lanes. Its layout shows the structure of the stage, not a working decoder of 2 lanes
    * - acf_close_store
      - DEPTH 4, in the list. The module parameter defaults to CS_DEPTH. At the full depth of 16 the store has 122,329 cells
    * - acf_flip_map

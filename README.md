@@ -113,7 +113,7 @@ figures of the model.
 | Issue | Reason |
 |---|---|
 | Two signals decided a cycle ahead cross units through gates | The early flush reaches about 230 flop D pins through gates, and `ctl_core_w_next` runs from the deframer and aligner flops through the W shadow's load select to the scheduler's slot register, as `rx_srst_next` does. `sched_upd_slot` now leaves the scheduler from a register (`dec_core_w_at_start`). Yosys can merge the window memory's two registered flush copies. The flat timing of commit 9003b01 met with 174 ps on a path that runs through neither |
-| `make pnr` has not laid out every unit | Thirteen units and submodules are done. acf_lane_read_mux and acf_fm_bank reached detailed routing in their third runs, and their routers were stopped so that `.ci/run` ran without one beside it. acf_scrambler ran out of memory in detailed routing at 8.1 GB. acf_retire_scan, acf_dec_lane, acf_gen_buffer, acf_tx_framer and acf_delay_line were not run on the present RTL. Every unit above 40,000 cells except the acceptance now has a way to a layout in the list, none of them run yet: the transmit client adapter split into acf_slot_select and acf_tx_gearbox, the receive client adapter (IN_WORDS 1), aligner (OFFSETS 128), line stage (WIDTH 448), output merge (SEGMENTS 2), acf_rx_deframer at full size, acf_row_xor_tree_unit, acf_col_acc_bank (COLUMNS 34), the flip map's read side acf_fm_read (SEG_W 16), acf_set_write (MEMS 3, BANKS 32), acf_set_mem (BANKS 32, WORDS 4) and acf_close_store (DEPTH 4). acf_accept_group, acf_accept_rank and acf_accept have no lane-count parameter, because the update path's types carry the lane count. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
+| `make pnr` has not laid out every unit | Thirteen units and submodules are done. acf_lane_read_mux and acf_fm_bank reached detailed routing in their third runs, and their routers were stopped so that `.ci/run` ran without one beside it. acf_scrambler ran out of memory in detailed routing at 8.1 GB. acf_retire_scan, acf_dec_lane, acf_gen_buffer, acf_tx_framer and acf_delay_line were not run on the present RTL. Every unit above 40,000 cells now has a way to a layout in the list, none of them run yet: the transmit client adapter split into acf_slot_select and acf_tx_gearbox, the receive client adapter (IN_WORDS 1), aligner (OFFSETS 128), line stage (WIDTH 448), output merge (SEGMENTS 2), acf_rx_deframer at full size, acf_row_xor_tree_unit, acf_col_acc_bank (COLUMNS 34), the flip map's read side acf_fm_read (SEG_W 16), acf_set_write (MEMS 3, BANKS 32), acf_set_mem (BANKS 32, WORDS 4), acf_close_store (DEPTH 4) and the three acceptance stages at 2 lanes (acf_accept_group with LANE_COUNT 2, acf_accept_rank and acf_accept with LANE_COUNT 2 and QUEUES 16). At the reduced lane count the flip and group types keep their 16-bit lane mask. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
 | `make gls` has not run every large unit at gate level | The set memories, encoder, aligner, syndrome generator and the three acceptance stages have not been swapped into `tb_top`. The set-memory library build reached about 12.6 GB and was stopped, and the others were not started. Icarus did not finish loading the set-memory, encoder or syndrome-generator netlists for the X check. Verilator's `--hierarchical` refuses the testbench's delays with `--timing`, so `make gls` compiles each repeated netlist into a library of its own (`GLS_HIER`). Checkers that read a swapped unit's internal signals are left out of that run. No planted netlist fault has been run through `tb_top`, and the large-unit runs predate the size parameters and `acf_fm_read`. At full size the set memory, set write and closing store elaborate to the same netlists as before, and the split flip map was shown equivalent by a Yosys equivalence check outside the repository |
 | Closing flips that the closing store cannot take are lost | By the specified rule a closing flip refused by the queues is lost when its closing rank reaches the free entries of the 16-entry store (`dec_core_store_full_w2` loses 12 flips as planned). No other test loses one. A row that holds a stored flip is counted as uncorrectable |
