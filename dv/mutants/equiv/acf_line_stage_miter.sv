@@ -99,19 +99,19 @@ module acf_line_stage_miter
   logic frame_ok;
 
   always_comb begin
-    multiples_ok = original.gap_multiple_next[1] >= ERR_POS_W'(ERR_GAP_MIN)
-        && original.gap_multiple_next[1] <= ERR_POS_W'(GAP_MAX);
-    frame_ok = original.gap_multiple_frame[1] >= ERR_POS_W'(ERR_GAP_MIN)
-        && original.gap_multiple_frame[1] <= ERR_POS_W'(GAP_MAX);
-    if (original.gap_multiple_next[0] != '0) multiples_ok = 1'b0;
-    if (original.gap_multiple_frame[0] != '0) frame_ok = 1'b0;
+    multiples_ok = original.gap_multiple_q1[1] >= ERR_POS_W'(ERR_GAP_MIN)
+        && original.gap_multiple_q1[1] <= ERR_POS_W'(GAP_MAX);
+    frame_ok = original.gap_multiple_frame_q[1] >= ERR_POS_W'(ERR_GAP_MIN)
+        && original.gap_multiple_frame_q[1] <= ERR_POS_W'(GAP_MAX);
+    if (original.gap_multiple_q1[0] != '0) multiples_ok = 1'b0;
+    if (original.gap_multiple_frame_q[0] != '0) frame_ok = 1'b0;
     for (int i = 1; i < ERR_HITS; i++) begin
-      if (original.gap_multiple_next[i]
-          != original.gap_multiple_next[i-1] + original.gap_multiple_next[1]) begin
+      if (original.gap_multiple_q1[i]
+          != original.gap_multiple_q1[i-1] + original.gap_multiple_q1[1]) begin
         multiples_ok = 1'b0;
       end
-      if (original.gap_multiple_frame[i]
-          != original.gap_multiple_frame[i-1] + original.gap_multiple_frame[1]) begin
+      if (original.gap_multiple_frame_q[i]
+          != original.gap_multiple_frame_q[i-1] + original.gap_multiple_frame_q[1]) begin
         frame_ok = 1'b0;
       end
     end
@@ -123,15 +123,15 @@ module acf_line_stage_miter
   logic same_error;
 
   always_comb begin
-    same_state = original.cfg_prbs_gen_en == mutant.cfg_prbs_gen_en
-        && original.cfg_loopback == mutant.cfg_loopback
-        && original.cfg_ratio_en == mutant.cfg_ratio_en
-        && original.cfg_gap == mutant.cfg_gap
-        && original.cfg_burst_en == mutant.cfg_burst_en
-        && original.cfg_burst_pos == mutant.cfg_burst_pos
-        && original.cfg_burst_len == mutant.cfg_burst_len
-        && original.cfg_burst_word == mutant.cfg_burst_word
-        && original.prbs_state == mutant.prbs_state
+    same_state = original.cfg_prbs_gen_en_q == mutant.cfg_prbs_gen_en_q
+        && original.cfg_loopback_q == mutant.cfg_loopback_q
+        && original.cfg_ratio_en_q == mutant.cfg_ratio_en_q
+        && original.cfg_gap_q == mutant.cfg_gap_q
+        && original.cfg_burst_en_q == mutant.cfg_burst_en_q
+        && original.cfg_burst_pos_q == mutant.cfg_burst_pos_q
+        && original.cfg_burst_len_q == mutant.cfg_burst_len_q
+        && original.cfg_burst_word_q == mutant.cfg_burst_word_q
+        && original.prbs_state_q == mutant.prbs_state_q
         && original.tx_valid_q1 == mutant.tx_valid_q1
         && original.tx_data_q1 == mutant.tx_data_q1
         && original.burst_hit_q1 == mutant.burst_hit_q1
@@ -146,15 +146,15 @@ module acf_line_stage_miter
         && original.tx_line_loaded_q == mutant.tx_line_loaded_q
         && original.line_ctl_prbs_err == mutant.line_ctl_prbs_err;
     for (int i = 0; i < ERR_HITS; i++) begin
-      if (original.gap_multiple_next[i] != mutant.gap_multiple_next[i]
-          || original.gap_multiple_frame[i] != mutant.gap_multiple_frame[i]) begin
+      if (original.gap_multiple_q1[i] != mutant.gap_multiple_q1[i]
+          || original.gap_multiple_frame_q[i] != mutant.gap_multiple_frame_q[i]) begin
         same_state = 1'b0;
       end
     end
     for (int chunk = 0; chunk < LINE_W / 64; chunk++) begin
       if (original.prbs_chunk_q3[chunk] != mutant.prbs_chunk_q3[chunk]) same_state = 1'b0;
     end
-    same_error = original.err_offset == mutant.err_offset;
+    same_error = original.err_offset_q == mutant.err_offset_q;
     for (int i = 0; i < ERR_HITS; i++) begin
       if (original.err_pos_q1[i] != mutant.err_pos_q1[i]) same_error = 1'b0;
     end
@@ -168,7 +168,7 @@ module acf_line_stage_miter
       assert (multiples_ok);
       assert (!loaded_q || frame_ok);
       assert (same_error);
-      assert (original.err_offset <= ERR_POS_W'(GAP_MAX));
+      assert (original.err_offset_q <= ERR_POS_W'(GAP_MAX));
       assert (original.err_hit_q1 == mutant.err_hit_q1);
       assert (original.tx_line_q == mutant.tx_line_q);
     end
