@@ -11,7 +11,6 @@ rtl/core/acf_window_mem_pkg.sv
 rtl/common/acf_reset_sync.sv
 rtl/common/acf_reset_stage.sv
 rtl/common/acf_ram_sp.sv
-rtl/common/acf_clock_gate.sv
 rtl/common/acf_scrambler.sv
 rtl/common/acf_col_acc_bank.sv
 rtl/common/acf_row_xor_tree.sv

@@ -24,33 +24,31 @@ module acf_col_acc_bank
     output logic [ ROW_PAR_W-1:0] read_odd_q
 );
 
-  logic [ROW_PAR_W-1:0] current        [COLUMNS];
+  logic [ROW_PAR_W-1:0] current_q      [COLUMNS];
   logic [ROW_PAR_W-1:0] current_next   [COLUMNS];
-  logic [ROW_PAR_W-1:0] previous       [COLUMNS];
+  logic [ROW_PAR_W-1:0] previous_q     [COLUMNS];
   logic                 previous_valid;
-  logic                 acc_en;
   logic                 load_en;
 
-  // A block restarts the sums at its first row pair, so a break needs no clear
-  assign acc_en  = acc_valid;
   assign load_en = acc_valid & acc_last;
 
   // Add the row pair into every column
   always_comb begin
     for (int unsigned c = 0; c < COLUMNS; c++) begin
-      current_next[c] = (acc_first ? '0 : current[c])
+      current_next[c] = (acc_first ? '0 : current_q[c])
           ^ (acc_term_even & {ROW_PAR_W{acc_bits_even[c]}})
           ^ (acc_term_odd & {ROW_PAR_W{acc_bits_odd[c]}});
     end
   end
 
+  // Load without a clear, because a block restarts the sums at its first row pair
   always_ff @(posedge clk) begin
-    if (acc_en) current <= current_next;
+    if (acc_valid) current_q <= current_next;
   end
 
   // Hand the finished block over at its last row pair
   always_ff @(posedge clk) begin
-    if (load_en) previous <= current_next;
+    if (load_en) previous_q <= current_next;
   end
 
   // Track whether a block has been handed over
@@ -76,8 +74,8 @@ module acf_col_acc_bank
   // Read one column pair, zero until a block has been handed over
   always_ff @(posedge clk) begin
     if (read_en) begin
-      read_even_q <= previous_valid ? previous[{read_pair, 1'b0}] : '0;
-      read_odd_q  <= previous_valid ? previous[{read_pair, 1'b1}] : '0;
+      read_even_q <= previous_valid ? previous_q[{read_pair, 1'b0}] : '0;
+      read_odd_q  <= previous_valid ? previous_q[{read_pair, 1'b1}] : '0;
     end
   end
 

@@ -17,9 +17,10 @@ module acf_ram_sp #(
   localparam int unsigned TILE_WIDTH = 256;
   localparam int unsigned TILE_ADDR_W = 8;
 
-  // Map arrays over 4,096 bits to the PDK macros in synthesis
+  // Map larger arrays to the PDK macros in synthesis
 `ifdef ACF_ASAP7_MACROS
-  localparam bit USE_MACROS = (DEPTH * WIDTH) > 4096;
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACROS = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif

@@ -46,7 +46,7 @@ module acf_scrambler
     end
   end
 
-  // Advance per cycle with a first word
+  // Advance once a cycle with a valid first word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= START_STATE;
