@@ -77,7 +77,7 @@ package acf_pkg;
   localparam int unsigned CHANNELS = 4;
   localparam int unsigned CHAN_W = 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [CHAN_W-1:0] {
     CHAN_1X400 = 2'd0,
     CHAN_2X200 = 2'd1,
     CHAN_4X100 = 2'd2,
@@ -86,12 +86,12 @@ package acf_pkg;
 
   // Mode ID field, information bits 160..175
   typedef struct packed {
-    logic [7:0] ann_fc;
-    logic [1:0] rsvd;
-    logic [1:0] ann_chan;
-    logic       ann_valid;
-    logic       fec_bypass;
-    logic [1:0] cur_chan;
+    logic [7:0]        ann_fc;
+    logic [1:0]        rsvd;
+    logic [CHAN_W-1:0] ann_chan;
+    logic              ann_valid;
+    logic              fec_bypass;
+    logic [CHAN_W-1:0] cur_chan;
   } mode_id_t;
 
   // Component syndrome, S1 in the low bits
@@ -104,11 +104,11 @@ package acf_pkg;
 
   // Transmit mode, sampled by the client adapter at word 0
   typedef struct packed {
-    logic       fec_bypass;
-    logic [1:0] cur_chan;
-    logic       ann_valid;
-    logic [1:0] ann_chan;
-    logic [1:0] ann_left;
+    logic              fec_bypass;
+    logic [CHAN_W-1:0] cur_chan;
+    logic              ann_valid;
+    logic [CHAN_W-1:0] ann_chan;
+    logic [1:0]        ann_left;
   } tx_mode_t;
 
   // Transmit information word, one every cycle, mode held for the frame
@@ -192,7 +192,7 @@ package acf_pkg;
   localparam int unsigned IRQ_W = 11;
 
   // Number of channels carried by a channelization
-  function automatic logic [2:0] chan_count(input logic [1:0] chan);
+  function automatic logic [2:0] chan_count(input logic [CHAN_W-1:0] chan);
     case (chan)
       CHAN_2X200: chan_count = 3'd2;
       CHAN_4X100: chan_count = 3'd4;
@@ -215,29 +215,12 @@ package acf_pkg;
 
   // Raise alpha to a constant power
   function automatic logic [GF_M-1:0] gf_alpha_pow(input int unsigned e);
-    logic [GF_M-1:0] v;
-    v = 11'd1;
+    logic [GF_M-1:0] value;
+    value = GF_M'(1);
     for (int unsigned i = 0; i < (e % GF_ORDER); i++) begin
-      v = {v[GF_M-2:0], 1'b0} ^ (v[GF_M-1] ? GF_POLY[GF_M-1:0] : '0);
+      value = {value[GF_M-2:0], 1'b0} ^ (value[GF_M-1] ? GF_POLY[GF_M-1:0] : '0);
     end
-    return v;
-  endfunction
-
-  // Syndrome contribution of a one at a codeword position
-  function automatic syn_t syn_of_pos(input int unsigned pos);
-    syn_t s;
-    int unsigned e;
-    if (pos >= CW_LEN - 1) begin
-      s = '0;
-      s.par = 1'b1;
-    end else begin
-      e = CW_LEN - 2 - pos;
-      s.s1 = gf_alpha_pow(e);
-      s.s3 = gf_alpha_pow(3 * e);
-      s.s5 = gf_alpha_pow(5 * e);
-      s.par = 1'b1;
-    end
-    return s;
+    return value;
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */
