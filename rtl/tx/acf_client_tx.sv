@@ -2,20 +2,21 @@
 
 module acf_client_tx
   import acf_pkg::*;
+  import acf_ctl_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           tx_srst,
-    input  logic                           s_client_tvalid,
-    output logic                           s_client_tready,
-    input  logic       [CLIENT_W-1:0]      s_client_tdata,
-    input  logic       [  CHAN_W-1:0]      s_client_tdest,
-    input  tx_mode_t                       ctl_client_mode,
-    output tx_info_t                       client_framer_info,
-    output logic                           client_ctl_frame_end,
-    output slot_word_t                     client_rx_slot,
-    output logic       [CHANNELS-1:0]      client_ctl_underrun,
-    output logic       [CHANNELS-1:0][1:0] client_ctl_drop_count
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      tx_srst,
+    input  logic                                      s_client_tvalid,
+    output logic                                      s_client_tready,
+    input  logic       [CLIENT_W-1:0]                 s_client_tdata,
+    input  logic       [  CHAN_W-1:0]                 s_client_tdest,
+    input  tx_mode_t                                  ctl_client_mode,
+    output tx_info_t                                  client_framer_info,
+    output logic                                      client_ctl_frame_end,
+    output slot_word_t                                client_rx_slot,
+    output logic       [CHANNELS-1:0]                 client_ctl_underrun,
+    output logic       [CHANNELS-1:0][DROP_INC_W-1:0] client_ctl_drop_count
 );
 
   logic                      gearbox_run;

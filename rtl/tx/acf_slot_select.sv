@@ -2,25 +2,26 @@
 
 module acf_slot_select
   import acf_pkg::*;
+  import acf_ctl_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             tx_srst,
-    input  logic                             s_client_tvalid,
-    output logic                             s_client_tready,
-    input  logic       [  CLIENT_W-1:0]      s_client_tdata,
-    input  logic       [    CHAN_W-1:0]      s_client_tdest,
-    input  tx_mode_t                         ctl_client_mode,
-    input  logic       [WORD_IDX_W-1:0]      head_word,
-    input  logic                             head_start,
-    input  logic       [    CHAN_W-1:0]      head_slot_low,
-    output logic                             gearbox_run,
-    output tx_mode_t                         frame_mode,
-    output logic       [  CLIENT_W-1:0]      slot_data,
-    output logic                             client_ctl_frame_end,
-    output slot_word_t                       client_rx_slot,
-    output logic       [  CHANNELS-1:0]      client_ctl_underrun,
-    output logic       [  CHANNELS-1:0][1:0] client_ctl_drop_count
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        tx_srst,
+    input  logic                                        s_client_tvalid,
+    output logic                                        s_client_tready,
+    input  logic       [  CLIENT_W-1:0]                 s_client_tdata,
+    input  logic       [    CHAN_W-1:0]                 s_client_tdest,
+    input  tx_mode_t                                    ctl_client_mode,
+    input  logic       [WORD_IDX_W-1:0]                 head_word,
+    input  logic                                        head_start,
+    input  logic       [    CHAN_W-1:0]                 head_slot_low,
+    output logic                                        gearbox_run,
+    output tx_mode_t                                    frame_mode,
+    output logic       [  CLIENT_W-1:0]                 slot_data,
+    output logic                                        client_ctl_frame_end,
+    output slot_word_t                                  client_rx_slot,
+    output logic       [  CHANNELS-1:0]                 client_ctl_underrun,
+    output logic       [  CHANNELS-1:0][DROP_INC_W-1:0] client_ctl_drop_count
 );
 
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(WORDS_PER_FRAME - 1);
@@ -29,18 +30,18 @@ module acf_slot_select
   localparam logic [1:0] FULL_COUNT = 2'd2;
 
   // Channels carried by a channelization, as a mask
-  function automatic logic [CHANNELS-1:0] chan_mask(input logic [1:0] chan);
+  function automatic logic [CHANNELS-1:0] chan_mask(input logic [CHAN_W-1:0] chan);
     chan_mask = CHANNELS'((1 << chan_count(chan)) - 1);
   endfunction
 
   // Slot index bits that select the channel
-  function automatic logic [CHAN_W-1:0] chan_last(input logic [1:0] chan);
+  function automatic logic [CHAN_W-1:0] chan_last(input logic [CHAN_W-1:0] chan);
     chan_last = CHAN_W'(chan_count(chan) - 3'd1);
   endfunction
 
   // Channels that may hold words during a frame
   function automatic logic [CHANNELS-1:0] active_mask(
-      input logic [1:0] cur_chan, input logic ann_valid, input logic [1:0] ann_chan);
+      input logic [CHAN_W-1:0] cur_chan, input logic ann_valid, input logic [CHAN_W-1:0] ann_chan);
     active_mask = chan_mask(cur_chan);
     if (ann_valid) begin
       active_mask = active_mask | chan_mask(ann_chan);

@@ -75,7 +75,7 @@ module acf_tx_gearbox
   assign head_start = start_q0;
   assign head_slot_low = slot_q0[CHAN_W-1:0];
 
-  // Stage 1: slot word and its offset in the line word
+  // Register the slot word and its offset in the line word
   logic                      valid_q1;
   logic     [WORD_IDX_W-1:0] word_q1;
   tx_mode_t                  mode_q1;
@@ -104,7 +104,7 @@ module acf_tx_gearbox
     end
   end
 
-  // Stage 2: fine shift by the low offset bits
+  // Shift finely by the low offset bits
   logic                      valid_q2;
   logic     [WORD_IDX_W-1:0] word_q2;
   tx_mode_t                  mode_q2;
@@ -136,8 +136,8 @@ module acf_tx_gearbox
     end
   end
 
-  // Stage 3: coarse shift and merge with the carried bits. The carry has no
-  // reset, so the overhead words ignore it and load it with zeros.
+  // Shift coarsely and merge with the carried bits. The carry has no reset,
+  // so the overhead words ignore it and load it with zeros.
   logic [  SPAN_W-1:0] slot_span;
   logic [  SPAN_W-1:0] carry_span;
   logic [  SPAN_W-1:0] line_span;
