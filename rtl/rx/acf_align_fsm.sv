@@ -84,7 +84,8 @@ module acf_align_fsm
     unique case (state_q)
       ALIGN_HUNT: begin
         word_next = '0;
-        // The hit is judged SEARCH_LAG cycles after the locked check would see the same word
+        // Enter presync at word SEARCH_LAG + 1, because the hit is judged SEARCH_LAG cycles
+        // after the locked check would see the same word
         if (hunt_hit) begin
           state_next      = ALIGN_PRESYNC;
           word_next       = HUNT_EXIT_WORD;

@@ -50,10 +50,10 @@ module acf_chan_track
     end
   end
 
-  // Rule 3 compares against the channelization of the previous frame
+  // Adopt a CUR_CHAN held for CHAN_RUN frames that differs from the previous frame
   assign run_adopt = (run == RUN_W'(CHAN_RUN)) & cur_usable & (frame_cur_chan != chan_q);
 
-  // Rule 2 uses the arming of earlier frames only
+  // Switch at the armed frame count, armed by earlier frames only
   assign armed_switch = armed_q & (frame_multiframe == armed_fc_q);
 
   // Two identical announcements in a row arm a switch

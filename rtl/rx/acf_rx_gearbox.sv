@@ -159,7 +159,7 @@ module acf_rx_gearbox
     end
   end
 
-  // Stage 1: fine shift by the low bits of the held count
+  // Shift finely by the low bits of the held count
   logic                  payload_q1;
   logic                  clear_q1;
   logic                  done_q1;
@@ -191,7 +191,7 @@ module acf_rx_gearbox
     end
   end
 
-  // Stage 2: coarse shift and merge with the held bits. At most one slot
+  // Shift coarsely and merge with the held bits. At most one slot
   // completes per cycle, so the span never exceeds two client words. The held
   // bits have no reset. Words 0 to 2 of every frame clear them, and word 3
   // never arrives without the words before it.
