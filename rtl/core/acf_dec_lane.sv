@@ -71,26 +71,26 @@ module acf_dec_lane
   gf_t           s1_fifth;
   gf_t           denominator;
   gf_t           numerator;
-  gf_t           linear_num;
+  gf_t           linear_numerator;
   logic          three_errors;
   locator_kind_e kind_stage1;
 
   gf_t           product_q1;
   gf_t           denominator_q1;
-  gf_t           linear_num_q1;
+  gf_t           linear_numerator_q1;
   logic          three_errors_q1;
   locator_kind_e kind_q1;
 
   always_comb begin
-    s1_square    = gf_square(lane_in_syn.s1);
-    s1_cube      = gf_mul(s1_square, lane_in_syn.s1);
-    s1_fifth     = gf_mul(gf_square(s1_square), lane_in_syn.s1);
-    denominator  = s1_cube ^ lane_in_syn.s3;
-    numerator    = gf_mul(s1_square, lane_in_syn.s3) ^ lane_in_syn.s5;
-    linear_num   = s1_fifth ^ lane_in_syn.s5;
+    s1_square        = gf_square(lane_in_syn.s1);
+    s1_cube          = gf_mul(s1_square, lane_in_syn.s1);
+    s1_fifth         = gf_mul(gf_square(s1_square), lane_in_syn.s1);
+    denominator      = s1_cube ^ lane_in_syn.s3;
+    numerator        = gf_mul(s1_square, lane_in_syn.s3) ^ lane_in_syn.s5;
+    linear_numerator = s1_fifth ^ lane_in_syn.s5;
 
     // Test sigma3 = (D^2 + S1 N) / D without dividing
-    three_errors = (gf_square(denominator) ^ gf_mul(lane_in_syn.s1, numerator)) != '0;
+    three_errors     = (gf_square(denominator) ^ gf_mul(lane_in_syn.s1, numerator)) != '0;
 
     // Classify, noting that S1^3 = S3 leaves at most one error and that E = 0 means S1^5 = S5
     if (denominator != '0) begin
@@ -98,7 +98,7 @@ module acf_dec_lane
       // zero inverse then gives c = 0, which the root table marks as not found.
       kind_stage1 = LOCATOR_CUBIC;
     end else if (lane_in_syn.s1 != '0) begin
-      kind_stage1 = (linear_num == '0) ? LOCATOR_SINGLE : LOCATOR_REJECT;
+      kind_stage1 = (linear_numerator == '0) ? LOCATOR_SINGLE : LOCATOR_REJECT;
     end else if (lane_in_syn.s5 != '0) begin
       kind_stage1 = LOCATOR_REJECT;
     end else begin
@@ -116,10 +116,10 @@ module acf_dec_lane
 
   always_ff @(posedge clk) begin
     if (lane_in_valid) begin
-      product_q1      <= gf_mul(denominator, linear_num);
-      denominator_q1  <= denominator;
-      linear_num_q1   <= linear_num;
-      three_errors_q1 <= three_errors;
+      product_q1          <= gf_mul(denominator, linear_numerator);
+      denominator_q1      <= denominator;
+      linear_numerator_q1 <= linear_numerator;
+      three_errors_q1     <= three_errors;
     end
   end
 
@@ -127,20 +127,20 @@ module acf_dec_lane
   //
   // The root scale sqrt(E / D) is E sqrt(I) and the normalized constant c of y^3 + y + c,
   // with w = sqrt(E / D) y, is D^4 I sqrt(I).
-  gf_t           product_inv;
-  gf_t           product_inv_sqrt;
+  gf_t           product_inverse;
+  gf_t           product_inverse_sqrt;
 
-  gf_t           norm_constant_q2;
+  gf_t           normalized_constant_q2;
   gf_t           root_scale_q2;
   logic          three_errors_q2;
   locator_kind_e kind_q2;
 
   acf_gf_inv_rom u_product_inv (
       .rom_addr(product_q1),
-      .rom_data(product_inv)
+      .rom_data(product_inverse)
   );
 
-  assign product_inv_sqrt = gf_sqrt(product_inv);
+  assign product_inverse_sqrt = gf_sqrt(product_inverse);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,17 +152,17 @@ module acf_dec_lane
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      norm_constant_q2 <= gf_mul(
-          gf_mul(gf_square(gf_square(denominator_q1)), product_inv), product_inv_sqrt
+      normalized_constant_q2 <= gf_mul(
+          gf_mul(gf_square(gf_square(denominator_q1)), product_inverse), product_inverse_sqrt
       );
-      root_scale_q2 <= gf_mul(linear_num_q1, product_inv_sqrt);
+      root_scale_q2 <= gf_mul(linear_numerator_q1, product_inverse_sqrt);
       three_errors_q2 <= three_errors_q1;
     end
   end
 
   // Stage 3: roots and locators
   cubic_roots_t  roots;
-  gf_triple_t    norm_roots;
+  gf_triple_t    normalized_roots;
   gf_triple_t    locator;
   locator_kind_e kind_stage3;
 
@@ -171,16 +171,16 @@ module acf_dec_lane
   locator_kind_e kind_q3;
 
   acf_cubic_root_rom u_cubic_root (
-      .rom_addr(norm_constant_q2),
+      .rom_addr(normalized_constant_q2),
       .rom_data(roots)
   );
 
   always_comb begin
-    norm_roots = {roots.root_a ^ roots.root_b, roots.root_b, roots.root_a};
+    normalized_roots = {roots.root_a ^ roots.root_b, roots.root_b, roots.root_a};
 
     // Map back with z = sqrt(E / D) y + S1
     for (int k = 0; k < MAX_FLIPS; k++) begin
-      locator[k] = gf_mul(root_scale_q2, norm_roots[k]) ^ syn_q[2].s1;
+      locator[k] = gf_mul(root_scale_q2, normalized_roots[k]) ^ syn_q[2].s1;
     end
 
     // Take a single error straight from S1

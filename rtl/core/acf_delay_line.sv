@@ -30,19 +30,19 @@ module acf_delay_line
   logic [DL_BANKS-1:0][DL_ENTRY_W-1:0] bank_rdata;
   logic read_bank_q1;
   logic flush_q;
-  logic delay_read;
-  logic [DL_ENTRY_IDX_W-1:0] delay_read_entry;
+  logic read_q;
+  logic [DL_ENTRY_IDX_W-1:0] read_entry_q;
 
   // Register the flush and the read next to their loads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_q          <= 1'b0;
-      delay_read       <= 1'b0;
-      delay_read_entry <= '0;
+      flush_q      <= 1'b0;
+      read_q       <= 1'b0;
+      read_entry_q <= '0;
     end else begin
-      flush_q          <= delay_flush_early;
-      delay_read       <= delay_read_early;
-      delay_read_entry <= delay_read_entry_early;
+      flush_q      <= delay_flush_early;
+      read_q       <= delay_read_early;
+      read_entry_q <= delay_read_entry_early;
     end
   end
 
@@ -68,7 +68,7 @@ module acf_delay_line
   for (genvar bank = 0; bank < DL_BANKS; bank++) begin : g_bank
     assign delay_buffer_load[bank] = align_window_pair.valid && pointer[0]
         && pointer[1] == 1'(bank);
-    assign bank_read[bank] = delay_read && delay_read_entry[0] == 1'(bank);
+    assign bank_read[bank] = read_q && read_entry_q[0] == 1'(bank);
     assign bank_write[bank] = delay_buffer_valid[bank] && !bank_read[bank];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -97,7 +97,7 @@ module acf_delay_line
         .clk      (clk),
         .ram_en   (bank_read[bank] || bank_write[bank]),
         .ram_we   (!bank_read[bank]),
-        .ram_addr (bank_read[bank] ? delay_read_entry[DL_ENTRY_IDX_W-1:1] : buffer_addr_q[bank]),
+        .ram_addr (bank_read[bank] ? read_entry_q[DL_ENTRY_IDX_W-1:1] : buffer_addr_q[bank]),
         .ram_wdata(buffer_data_q[bank]),
         .ram_rdata(bank_rdata[bank])
     );
@@ -105,7 +105,7 @@ module acf_delay_line
 
   // Return the entry of the bank that was read
   always_ff @(posedge clk) begin
-    if (delay_read) read_bank_q1 <= delay_read_entry[0];
+    if (read_q) read_bank_q1 <= read_entry_q[0];
   end
 
   assign delay_read_data = bank_rdata[read_bank_q1];

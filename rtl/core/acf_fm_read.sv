@@ -44,9 +44,9 @@ module acf_fm_read
   logic read_valid_q;
   logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select_next;
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COLS-1:0] column_select_next;
-  logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select;
+  logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select_q;
   logic [PAIR_SLOTS-1:0][FM_ROWS-1:0] row_select_q1;
-  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COLS-1:0] column_select;
+  logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COLS-1:0] column_select_q;
   logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_COLS-1:0] column_select_q1;
   logic [PAIR_SLOTS-1:0][FM_COLS-1:0] column_tag;
   logic [PAIR_SLOTS-1:0][FM_COLS-1:0][SEG_W-1:0] column_forward;
@@ -74,11 +74,11 @@ module acf_fm_read
   // Register the selects in every cycle, starting out as those of an idle read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_select    <= {PAIR_SLOTS{ROW_SELECT_IDLE}};
-      column_select <= {PAIR_SLOTS{COLUMN_SELECT_IDLE}};
+      row_select_q    <= {PAIR_SLOTS{ROW_SELECT_IDLE}};
+      column_select_q <= {PAIR_SLOTS{COLUMN_SELECT_IDLE}};
     end else begin
-      row_select    <= row_select_next;
-      column_select <= column_select_next;
+      row_select_q    <= row_select_next;
+      column_select_q <= column_select_next;
     end
   end
 
@@ -88,8 +88,8 @@ module acf_fm_read
       row_select_q1    <= '0;
       column_select_q1 <= '0;
     end else begin
-      row_select_q1    <= row_select;
-      column_select_q1 <= column_select;
+      row_select_q1    <= row_select_q;
+      column_select_q1 <= column_select_q;
     end
   end
 
@@ -102,9 +102,9 @@ module acf_fm_read
         column_ram_word[slot][col] = '0;
         for (int row = 0; row < FM_ROWS; row++) begin
           column_tag[slot][col] = column_tag[slot][col]
-              | (row_select[slot][row] & bank_out_tag[row*FM_COLS+col]);
+              | (row_select_q[slot][row] & bank_out_tag[row*FM_COLS+col]);
           column_forward[slot][col] = column_forward[slot][col]
-              | ({SEG_W{row_select[slot][row]}} & bank_out_forward[row*FM_COLS+col]);
+              | ({SEG_W{row_select_q[slot][row]}} & bank_out_forward[row*FM_COLS+col]);
           column_ram_word[slot][col] = column_ram_word[slot][col]
               | ({SEG_W{row_select_q1[slot][row]}} & bank_ram_rdata[row*FM_COLS+col]);
         end
@@ -121,9 +121,9 @@ module acf_fm_read
         map_ram_word[slot][segment]    = '0;
         for (int col = 0; col < FM_COLS; col++) begin
           segment_tag[slot][segment] = segment_tag[slot][segment]
-              | (column_select[slot][segment][col] & column_tag[slot][col]);
+              | (column_select_q[slot][segment][col] & column_tag[slot][col]);
           segment_forward[slot][segment] = segment_forward[slot][segment]
-              | ({SEG_W{column_select[slot][segment][col]}} & column_forward[slot][col]);
+              | ({SEG_W{column_select_q[slot][segment][col]}} & column_forward[slot][col]);
           map_ram_word[slot][segment] = map_ram_word[slot][segment]
               | ({SEG_W{column_select_q1[slot][segment][col]}} & column_ram_word[slot][col]);
         end

@@ -68,12 +68,12 @@ module acf_iter_sched
   localparam slot_count_table_t SLOT_COUNT = slot_count_table();
 
   // Take W within its limits, growing the window by at most one set
-  function automatic window_t window_adopted(input window_t w, input window_t window);
+  function automatic window_t window_adopted(input window_t requested, input window_t current);
     window_t limit;
-    limit = w;
-    if (w < window_t'(W_MIN)) limit = window_t'(W_MIN);
-    if (w > window_t'(W_MAX)) limit = window_t'(W_MAX);
-    return (limit > window) ? window + 1'b1 : limit;
+    limit = requested;
+    if (requested < window_t'(W_MIN)) limit = window_t'(W_MIN);
+    if (requested > window_t'(W_MAX)) limit = window_t'(W_MAX);
+    return (limit > current) ? current + 1'b1 : limit;
   endfunction
 
   logic running_q;

@@ -202,7 +202,7 @@ finishes, `make mutant-equiv` fails.
 | M33 | The generate condition it changes does not build |
 | M45 | Its line in `acf_shadow.sv` was rewritten when an N_LOCK below two was taken as two |
 | M38 | The five-stage lane computes the parity mismatch from `bch_count_q4` and `syn_q[4]`, so the statement with `bch_count_q6` is gone |
-| M46 | The five-stage lane computes `linear_num` from `s1_fifth`, so the statement with `gf_mul(s1_square, denominator)` is gone |
+| M46 | The five-stage lane computes `linear_numerator` from `s1_fifth`, so the statement with `gf_mul(s1_square, denominator)` is gone |
 | M47 | The five-stage lane computes the locators from `root_scale_q2` and `syn_q[2]`, so the statement with stage 4 names is gone |
 | M50 | The five-stage lane selects on `kind_q2`, so the statement with `kind_q4` is gone |
 | M59 | The flip-map bank was rebuilt with its newest entry apart from a ring of three, so the ring tail statement it changed is gone |
