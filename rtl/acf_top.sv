@@ -2,115 +2,117 @@
 
 module acf_top
   import acf_pkg::*;
+  import acf_ctl_pkg::*;
+  import acf_overhead_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic [        11:0] paddr,
-    input  logic                psel,
-    input  logic                penable,
-    input  logic                pwrite,
-    input  logic [        31:0] pwdata,
-    input  logic [         3:0] pstrb,
-    input  logic [         2:0] pprot,
-    output logic [        31:0] prdata,
-    output logic                pready,
-    output logic                pslverr,
-    output logic                irq,
-    input  logic                s_client_tvalid,
-    output logic                s_client_tready,
-    input  logic [CLIENT_W-1:0] s_client_tdata,
-    input  logic [  CHAN_W-1:0] s_client_tdest,
-    output logic                m_client_tvalid,
-    output logic [CLIENT_W-1:0] m_client_tdata,
-    output logic [  CHAN_W-1:0] m_client_tdest,
-    output logic                m_client_tuser,
-    input  logic                s_gcc_tvalid,
-    output logic                s_gcc_tready,
-    input  logic [         7:0] s_gcc_tdata,
-    output logic                m_gcc_tvalid,
-    input  logic                m_gcc_tready,
-    output logic [         7:0] m_gcc_tdata,
-    output logic [  LINE_W-1:0] tx_line_data,
-    input  logic [  LINE_W-1:0] rx_line_data
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [APB_STRB_W-1:0] pstrb,
+    input  logic [APB_PROT_W-1:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+    output logic                  irq,
+    input  logic                  s_client_tvalid,
+    output logic                  s_client_tready,
+    input  logic [  CLIENT_W-1:0] s_client_tdata,
+    input  logic [    CHAN_W-1:0] s_client_tdest,
+    output logic                  m_client_tvalid,
+    output logic [  CLIENT_W-1:0] m_client_tdata,
+    output logic [    CHAN_W-1:0] m_client_tdest,
+    output logic                  m_client_tuser,
+    input  logic                  s_gcc_tvalid,
+    output logic                  s_gcc_tready,
+    input  logic [GCC_BYTE_W-1:0] s_gcc_tdata,
+    output logic                  m_gcc_tvalid,
+    input  logic                  m_gcc_tready,
+    output logic [GCC_BYTE_W-1:0] m_gcc_tdata,
+    output logic [    LINE_W-1:0] tx_line_data,
+    input  logic [    LINE_W-1:0] rx_line_data
 );
 
-  logic                               sync_rst_n;
-  logic                               client_tx_rst_n;
-  logic                               framer_rst_n;
-  logic                               encoder_rst_n;
-  logic                               line_rst_n;
-  logic                               align_rst_n;
-  logic                               gen_rst_n;
-  logic                               deframer_rst_n;
-  logic                               client_rx_rst_n;
-  logic                               ctl_tx_srst;
-  logic                               ctl_rx_srst;
-  logic                               ctl_rx_srst_next;
+  logic                                              sync_rst_n;
+  logic                                              client_tx_rst_n;
+  logic                                              framer_rst_n;
+  logic                                              encoder_rst_n;
+  logic                                              line_rst_n;
+  logic                                              align_rst_n;
+  logic                                              gen_rst_n;
+  logic                                              deframer_rst_n;
+  logic                                              client_rx_rst_n;
+  logic                                              ctl_tx_srst;
+  logic                                              ctl_rx_srst;
+  logic                                              ctl_rx_srst_next;
 
-  tx_mode_t                           ctl_client_mode;
-  tx_info_t                           client_framer_info;
-  tx_info_t                           framer_encoder_info;
-  line_word_t                         encoder_line_word;
-  logic                               client_ctl_frame_end;
-  slot_word_t                         client_rx_slot;
-  logic         [  CHANNELS-1:0]      client_ctl_underrun;
-  logic         [  CHANNELS-1:0][1:0] client_ctl_drop_count;
-  logic                               ctl_framer_bdi;
-  logic         [  OH_BEI_W-1:0]      ctl_framer_bei;
+  tx_mode_t                                          ctl_client_mode;
+  tx_info_t                                          client_framer_info;
+  tx_info_t                                          framer_encoder_info;
+  line_word_t                                        encoder_line_word;
+  logic                                              client_ctl_frame_end;
+  slot_word_t                                        client_rx_slot;
+  logic         [      CHANNELS-1:0]                 client_ctl_underrun;
+  logic         [      CHANNELS-1:0][DROP_INC_W-1:0] client_ctl_drop_count;
+  logic                                              ctl_framer_bdi;
+  logic         [      OH_BEI_W-1:0]                 ctl_framer_bei;
 
-  logic                               ctl_line_prbs_gen_en;
-  logic                               ctl_line_prbs_chk_en;
-  logic                               ctl_line_loopback;
-  logic                               ctl_line_err_ratio_en;
-  logic         [          15:0]      ctl_line_err_gap;
-  logic                               ctl_line_err_burst_en;
-  logic         [  CW_POS_W-1:0]      ctl_line_burst_pos;
-  logic         [  CW_POS_W-1:0]      ctl_line_burst_len;
-  logic         [WORD_IDX_W-1:0]      ctl_line_burst_word;
-  logic         [    LINE_W-1:0]      line_align_data;
-  logic         [LINE_CNT_W-1:0]      line_ctl_prbs_err;
+  logic                                              ctl_line_prbs_gen_en;
+  logic                                              ctl_line_prbs_chk_en;
+  logic                                              ctl_line_loopback;
+  logic                                              ctl_line_err_ratio_en;
+  logic         [     ERR_GAP_W-1:0]                 ctl_line_err_gap;
+  logic                                              ctl_line_err_burst_en;
+  logic         [      CW_POS_W-1:0]                 ctl_line_burst_pos;
+  logic         [      CW_POS_W-1:0]                 ctl_line_burst_len;
+  logic         [    WORD_IDX_W-1:0]                 ctl_line_burst_word;
+  logic         [        LINE_W-1:0]                 line_align_data;
+  logic         [    LINE_CNT_W-1:0]                 line_ctl_prbs_err;
 
-  logic         [           3:0]      ctl_align_limit;
-  logic         [           3:0]      ctl_align_n_lock;
-  logic         [           3:0]      ctl_align_n_loss;
-  line_word_t                         align_gen_pair;
-  logic                               align_gen_primer;
-  align_state_e                       align_ctl_state;
-  logic                               align_ctl_in_frame;
-  logic                               align_ctl_lof_event;
-  gen_write_t                         gen_upd_write;
+  logic         [ ALIGN_FIELD_W-1:0]                 ctl_align_limit;
+  logic         [ ALIGN_FIELD_W-1:0]                 ctl_align_n_lock;
+  logic         [ ALIGN_FIELD_W-1:0]                 ctl_align_n_loss;
+  line_word_t                                        align_gen_pair;
+  logic                                              align_gen_primer;
+  align_state_e                                      align_ctl_state;
+  logic                                              align_ctl_in_frame;
+  logic                                              align_ctl_lof_event;
+  gen_write_t                                        gen_upd_write;
   // The core finds block starts from the pair index of gen_upd_write
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                               gen_sched_block_start;
+  logic                                              gen_sched_block_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               gen_sched_write_next;
-  logic         [       W_W-1:0]      ctl_core_w;
-  logic         [       W_W-1:0]      ctl_core_w_next;
-  logic                               ctl_window_fec_bypass;
+  logic                                              gen_sched_write_next;
+  logic         [           W_W-1:0]                 ctl_core_w;
+  logic         [           W_W-1:0]                 ctl_core_w_next;
+  logic                                              ctl_window_fec_bypass;
 
-  logic                               ctl_deframer_fec_bypass;
-  logic                               ctl_client_loopback;
-  rx_word_t                           window_deframer_word;
-  rx_word_t                           window_deframer_next_word;
-  logic         [          11:0]      window_ctl_corr_ones;
-  logic         [          11:0]      window_ctl_corr_zeros;
-  logic                               window_ctl_adjusting;
-  logic                               core_ctl_uncorr_valid;
-  logic         [          10:0]      core_ctl_uncorr_count;
-  logic         [           4:0]      core_ctl_deferred;
-  logic         [       W_W-1:0]      core_ctl_w_in_use;
+  logic                                              ctl_deframer_fec_bypass;
+  logic                                              ctl_client_loopback;
+  rx_word_t                                          window_deframer_word;
+  rx_word_t                                          window_deframer_next_word;
+  logic         [    CORR_INC_W-1:0]                 window_ctl_corr_ones;
+  logic         [    CORR_INC_W-1:0]                 window_ctl_corr_zeros;
+  logic                                              window_ctl_adjusting;
+  logic                                              core_ctl_uncorr_valid;
+  logic         [UNCORR_COUNT_W-1:0]                 core_ctl_uncorr_count;
+  logic         [   DEFER_INC_W-1:0]                 core_ctl_deferred;
+  logic         [           W_W-1:0]                 core_ctl_w_in_use;
 
-  rx_info_t                           deframer_client_info;
-  rx_info_t                           deframer_client_next_info;
-  logic         [    CHAN_W-1:0]      deframer_client_chan;
-  logic                               deframer_ctl_frame_start;
-  logic                               deframer_ctl_gcc_drop;
-  logic                               deframer_ctl_lomf;
-  logic                               deframer_ctl_rx_bdi;
-  logic                               deframer_ctl_bei_valid;
-  logic         [  OH_BEI_W-1:0]      deframer_ctl_bei;
-  logic                               deframer_ctl_mode_mismatch;
-  logic         [    CHAN_W-1:0]      deframer_ctl_chan;
+  rx_info_t                                          deframer_client_info;
+  rx_info_t                                          deframer_client_next_info;
+  logic         [        CHAN_W-1:0]                 deframer_client_chan;
+  logic                                              deframer_ctl_frame_start;
+  logic                                              deframer_ctl_gcc_drop;
+  logic                                              deframer_ctl_lomf;
+  logic                                              deframer_ctl_rx_bdi;
+  logic                                              deframer_ctl_bei_valid;
+  logic         [      OH_BEI_W-1:0]                 deframer_ctl_bei;
+  logic                                              deframer_ctl_mode_mismatch;
+  logic         [        CHAN_W-1:0]                 deframer_ctl_chan;
 
   // Synchronize the reset release
   acf_reset_sync u_reset_sync (
