@@ -104,11 +104,6 @@ package acf_ctl_pkg;
   } err_burst_reg_t;
 
   typedef struct packed {
-    logic [20:0]               rsvd;
-    logic [acf_pkg::IRQ_W-1:0] events;
-  } irq_reg_t;
-
-  typedef struct packed {
     logic [15:0]                rsvd;
     logic                       out_adjusting;
     logic                       tx_announcing;
