@@ -17,7 +17,6 @@ package acf_pkg;
   localparam int unsigned SLOTS_PER_FRAME = 300;
   localparam int unsigned SLOT_IDX_W = 9;
   localparam int unsigned OH_BITS = 3840;
-  localparam int unsigned PAYLOAD_BITS = SLOTS_PER_FRAME * CLIENT_W;
   localparam int unsigned FRAME_INFO_BITS = WORDS_PER_FRAME * INFO_W;
   localparam int unsigned LINE_CNT_W = 12;
 
@@ -48,7 +47,6 @@ package acf_pkg;
   localparam int unsigned OH_GCC_CNT_W = 16;
   localparam int unsigned OH_GCC_LSB = 216;
   localparam int unsigned GCC_BYTES_PER_FRAME = 256;
-  localparam int unsigned OH_RSVD_LSB = OH_GCC_LSB + 8 * GCC_BYTES_PER_FRAME;
   localparam int unsigned SCRAMBLE_LSB = 128;
 
   // Alignment marker, bit i is information bit i of the frame
