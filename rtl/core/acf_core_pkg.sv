@@ -44,7 +44,6 @@ package acf_core_pkg;
 
   // Closing store
   localparam int unsigned CS_DEPTH = 16;
-  localparam int unsigned CS_IDX_W = 4;
   localparam int unsigned CS_COUNT_W = 5;
 
   // Flip map
@@ -91,21 +90,6 @@ package acf_core_pkg;
     syn_t                       delta;
   } syn_entry_t;
 
-  // Flip-map queue entry
-  typedef struct packed {
-    logic [FM_ADDR_W-1:0] addr;
-    logic [FM_SEG_W-1:0]  mask;
-  } fm_entry_t;
-
-  // Flip-map read-modify-write in flight
-  typedef struct packed {
-    logic      valid;
-    logic      read_done;
-    fm_entry_t entry;
-  } fm_inflight_t;
-
-
-
   // Slot state, held from S_j to S_j + 52
   typedef struct packed {
     logic                        active;
@@ -129,8 +113,6 @@ package acf_core_pkg;
     logic [SET_SEL_W-1:0]    first;
     logic [RETIRE_CNT_W-1:0] count;
   } close_event_t;
-
-
 
   // Accepted syndrome group for one queue port, in rank order
   typedef struct packed {
@@ -178,17 +160,6 @@ package acf_core_pkg;
     logic                      flag;
     logic [UNCORR_COUNT_W-1:0] count;
   } scan_result_t;
-
-  // Output frame in progress
-  typedef struct packed {
-    logic                  active;
-    logic [SET_SEL_W-1:0]  block_slot;
-    logic [DL_PTR_W-1:0]   base;
-    logic [WORD_IDX_W-1:0] next_pair;
-    logic [GAIN_W-1:0]     gain;
-    logic [GAIN_W-1:0]     pairs_used;
-    logic                  bypass;
-  } out_frame_t;
 
   // Passes of an epoch by effective window
   function automatic int unsigned passes(input int unsigned w);

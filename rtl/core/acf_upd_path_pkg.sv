@@ -13,7 +13,6 @@ package acf_upd_path_pkg;
   localparam int unsigned FLIP_IDX_W = 6;
   localparam int unsigned LANE_IDX_W = 4;
   localparam int unsigned LANE_PAIRS = LANES / 2;
-  localparam int unsigned LANE_PAIR_W = LANE_IDX_W - 1;
   localparam int unsigned SYN_QUEUES = 2 * SET_BANKS;
   localparam int unsigned SYN_QUEUE_W = SET_BANK_IDX_W + 1;
   localparam int unsigned RANK_W = 2;
@@ -21,7 +20,6 @@ package acf_upd_path_pkg;
   localparam int unsigned FM_CHUNKS = FM_SEG_W / LANES;
   localparam int unsigned FM_CHUNK_W = 4;
   localparam int unsigned FM_Q_SEL_W = FM_BANK_IDX_W;
-  localparam int unsigned WINDOW_POS = 2 * CW_PER_SET;
   localparam int unsigned GEN_COUNT_W = 2;
   localparam int unsigned SCAN_COUNT_W = UNCORR_COUNT_W;
 

@@ -15,9 +15,7 @@ package acf_window_mem_pkg;
   localparam int unsigned PAIR_IDX_W = 5;
   localparam int unsigned POP_CHUNK_W = 64;
   localparam int unsigned POP_CHUNK_COUNT_W = 7;
-  localparam int unsigned POP_CHUNKS = PAIR_SLOTS * LINE_W / POP_CHUNK_W;
   localparam int unsigned POP_GROUP = 8;
-  localparam int unsigned POP_GROUPS = POP_CHUNKS / POP_GROUP;
   localparam int unsigned POP_GROUP_COUNT_W = 10;
   localparam int unsigned LAST_PAIR = WORDS_PER_FRAME - 1;
 
