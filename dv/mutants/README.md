@@ -207,6 +207,6 @@ finishes, `make mutant-equiv` fails.
 | M50 | The five-stage lane selects on `kind_q2`, so the statement with `kind_q4` is gone |
 | M59 | The flip-map bank was rebuilt with its newest entry apart from a ring of three, so the ring tail statement it changed is gone |
 
-M48 keeps its statement, which the five-stage lane moved unchanged from
-line 218 to line 179 of `acf_dec_lane.sv`, so its line number follows the
-statement.
+M48 keeps its statement, which the five-stage lane moved from line 218 to
+line 179 of `acf_dec_lane.sv`. Its row follows the statement, also through the
+rename of `norm_roots` to `normalized_roots`.
