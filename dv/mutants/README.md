@@ -202,11 +202,11 @@ finishes, `make mutant-equiv` fails.
 | M33 | The generate condition it changes does not build |
 | M45 | Its line in `acf_shadow.sv` was rewritten when an N_LOCK below two was taken as two |
 | M38 | The five-stage lane computes the parity mismatch from `bch_count_q4` and `syn_q[4]`, so the statement with `bch_count_q6` is gone |
-| M46 | The five-stage lane computes `linear_num` from `s1_fifth`, so the statement with `gf_mul(s1_square, denominator)` is gone |
+| M46 | The five-stage lane computes `linear_numerator` from `s1_fifth`, so the statement with `gf_mul(s1_square, denominator)` is gone |
 | M47 | The five-stage lane computes the locators from `root_scale_q2` and `syn_q[2]`, so the statement with stage 4 names is gone |
 | M50 | The five-stage lane selects on `kind_q2`, so the statement with `kind_q4` is gone |
 | M59 | The flip-map bank was rebuilt with its newest entry apart from a ring of three, so the ring tail statement it changed is gone |
 
-M48 keeps its statement, which the five-stage lane moved unchanged from
-line 218 to line 179 of `acf_dec_lane.sv`, so its line number follows the
-statement.
+M48 keeps its statement, which the five-stage lane moved from line 218 to
+line 179 of `acf_dec_lane.sv`. Its row follows the statement, also through the
+rename of `norm_roots` to `normalized_roots`.
