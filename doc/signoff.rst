@@ -22,17 +22,17 @@ regress``.
    * - Part
      - Checks
    * - Transmit path
-     - Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model
+     - Client adapter (two-word FIFO per channel, slot mux for 1x400G, 2x200G and 4x100G, fill words and underrun counts, inactive-channel drops, flush at a channelization change), framer (marker, frame counter, mode ID with the in-band announcement, BDI, BEI, up to 256 GCC bytes a frame, scrambler), staircase encoder (two rows a cycle, no block storage, FEC bypass) and line stage (PRBS31, error insertion by gap and by burst, line loopback). Checked bit for bit at the top level against the reference model. TX_CFG.CHAN written in the cycle of a transmit boundary and in the cycle before one, and again while an announcement runs, gives the announcements of the specification, and FEC_BYPASS set and cleared again before one load bypasses no frame (``tx_chan_boundary``)
    * - Receive front end
      - Frame aligner (search at all 1,280 offsets, hunt, presync, sync and loss with programmable T, N_LOCK and N_LOSS), syndrome generator with the primer block, PRBS checker. Checked by unit testbenches and at the top level. The aligner is also checked at the 128 offsets of its reduced layout against the same testbench model, locking at each offset and losing and regaining lock after slips and resets (``frame_aligner_small_*``)
    * - Decoding core
      - Iteration scheduler, syndrome update path (set memories, 16 lanes of five stages, two request stages and a group acceptance cycle, syndrome queues with two ports) and window memory (delay line, flip map with two-port tail-merging queues, closing store, output merge, catch-up). In ``acf_top``. The core with the syndrome generator matches the reference model in every cycle on every output in the ``dec_core_*`` tests, at error ratios up to 2e-3, with row bursts, W changes, loss of frame and soft reset. Directed corner tests cover a 6 to 2 change with uncorrectable blocks dropped at once, slot-0 flips during a catch-up, full queues and port limits, a full closing store, bursts in adjacent blocks and miscorrection into parity columns (``dec_core_shrink_fail_6-2``, ``dec_core_catchup_6-4``, ``dec_core_accept_w2``, ``dec_core_store_full_w2``, ``dec_core_burst_16_adjacent_w2``, ``dec_core_miscorrect_w2``). A bound checker keeps its own copy of the window's blocks and asserts in every slot that the stored syndromes equal those of the corrected data. It and the other core checkers are bound in the decoding-core testbench and in every top-level test, where a further checker rebuilds the schedule from the generator writes and W and asserts that every slot issues and drains on time and that ``m_client_tvalid`` is high in exactly the cycles of the slot map. Loss of frame and RX_SRST are placed in chosen slots and slot-cycle ranges of full-window epochs at W = 2 and W = 6, each checked against the epoch and phase in which the model flushes, compared in every cycle with the core checkers bound and followed by a re-lock (``dec_core_flush_*``). ``make regress`` places them in every slot cycle (``dec_core_flush_cycles_*``, run once and passed) and in all 320 epoch phases (``dec_core_flush_sweep_*``, not yet run). End to end, RX_SRST lands in chosen slot phases and a loss of frame in slot 0 cycle 8, the only phase a loss of frame at the ports can reach (``rx_flush_w2``, ``rx_flush_w6``)
    * - Receive output
-     - Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (``rx_clean_*``, ``rx_ratio_*``, ``rx_burst_*``, ``rx_w_change_*``, ``rx_relock_*``, ``rx_gcc_e2e``, ``rx_first_frame``). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (``cn_marker_1279``, ``cn_marker_errors``). Writes of the receive shadow registers around the frame boundary, the frames a PRE_FEC run counts and the frame from which a new FEC_BYPASS applies to the output and to MODE_MISMATCH are checked frame by frame (``rx_bound_*``). W written in every cycle from four before to two after the receive frame boundary, around the epoch start and at boundaries two cycles before and after an epoch start is checked for the epoch that adopts it, in the model and in STATUS.W_IN_USE, with every output block start checked against the output timing rule (``rx_bound_w``). CLIENT_LOOPBACK switched on and off at the same offsets is checked on ``m_client`` in every cycle (``rx_bound_loopback``). A PRE_FEC run cut by loss of frame or RX_SRST in the output pause after its 64th frame is dropped, as specified (``rx_pre_fec_cut_lof``, ``rx_pre_fec_cut_srst``). Every delivered word is timed by the start of its own block on the line, including words of bypassed frames whose counter is out of sequence and words whose counter names a frame of a later epoch after a TX_SRST that leaves epochs shorter than W frames, and loss of multiframe is checked at the receive boundary (``rx_short_epochs``)
+     - Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (``rx_clean_*``, ``rx_ratio_*``, ``rx_burst_*``, ``rx_w_change_*``, ``rx_relock_*``, ``rx_gcc_e2e``, ``rx_first_frame``). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (``cn_marker_1279``, ``cn_marker_errors``). Writes of the receive shadow registers around the frame boundary, the frames a PRE_FEC run counts and the frame from which a new FEC_BYPASS applies to the output and to MODE_MISMATCH are checked frame by frame (``rx_bound_*``). W written in every cycle from four before to two after the receive frame boundary, around the epoch start and at boundaries two cycles before and after an epoch start is checked for the epoch that adopts it, in the model and in STATUS.W_IN_USE, with every output block start checked against the output timing rule (``rx_bound_w``). CLIENT_LOOPBACK switched on and off at the same offsets is checked on ``m_client`` in every cycle (``rx_bound_loopback``). A PRE_FEC run cut by loss of frame or RX_SRST in the output pause after its 64th frame is dropped, as specified (``rx_pre_fec_cut_lof``, ``rx_pre_fec_cut_srst``). PRE_FEC is read in the cycle before the boundary that publishes a run, in that cycle, in the cycle after it and two cycles after it, and every read is compared with a model of the B(f) + 1 rule that drops a run cut by loss of frame or RX_SRST in or before its boundary (``rx_pre_fec_latency``). RX_SRST written in the boundary cycle keeps the run, and written in the cycle before, which makes the boundary the first cycle of the reset, drops it (``rx_pre_fec_srst_edge``). PRBS_CHK_EN switched on and off while the receive path is held in RX_SRST or hunts out of frame counts exactly the words from two cycles after each write (``rx_bound_held``). Every delivered word is timed by the start of its own block on the line, including words of bypassed frames whose counter is out of sequence and words whose counter names a frame of a later epoch after a TX_SRST that leaves epochs shorter than W frames, and loss of multiframe is checked at the receive boundary (``rx_short_epochs``)
    * - Line side and resets
-     - PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (``ln_err_*``, ``ln_prbs_burst``), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (``gl_*``). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset, and the PRBS generator and the error insertion restarting at word 0 of frame 0 after each TX_SRST (``ln_*_srst``, ``ln_rst_n*``, ``rs_*``, ``tx_srst_line``, ``tx_srst_prbs``)
+     - PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (``ln_err_*``, ``ln_prbs_burst``), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (``gl_*``). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset, and the PRBS generator and the error insertion restarting at word 0 of frame 0 after each TX_SRST (``ln_*_srst``, ``ln_rst_n*``, ``rs_*``, ``tx_srst_line``, ``tx_srst_prbs``). Both soft resets set and cleared by one CTRL write, and ``rst_n`` asserted while both are set, restart both paths at the cycles of the resets table (``ln_srst_both``)
    * - Monitor and control
-     - APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (``mn_*``). Both testbenches take the register offsets and fields from ``sw/acf_regs.h``, and every top-level test compares the header with the registers first. Every read of a counter and of IRQ_STATUS, the IRQ_STATUS register and ``irq`` in every cycle are compared with a prediction from the model at the cycle that the interface specification gives for each counter and interrupt bit, with no fitted delay. GCC_DROP and its interrupt bit are checked read by read against a replay of the 512-byte FIFO (``mn_rx_gcc_drop``, ``mn_rx_counters``, ``mn_rx_irq``)
+     - APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (``mn_*``). Both testbenches take the register offsets and fields from ``sw/acf_regs.h``, and every top-level test compares the header with the registers first. Every read of a counter and of IRQ_STATUS, the IRQ_STATUS register and ``irq`` in every cycle are compared with a prediction from the model at the cycle that the interface specification gives for each counter and interrupt bit, with no fitted delay. GCC_DROP and its interrupt bit are checked read by read against a replay of the 512-byte FIFO (``mn_rx_gcc_drop``, ``mn_rx_counters``, ``mn_rx_irq``). ``mn_rx_counters`` reads LOF_EVENTS at the limit in the cycle of its increment and in the cycle after it, and ``mn_rx_irq`` requires IRQ_STATUS writes of other bits and IRQ_MASK writes in the cycle of an event, so that these rows of the requests that meet are each placed at least once
    * - Document
      - Contents
    * - `doc/interface.rst`

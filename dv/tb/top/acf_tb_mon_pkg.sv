@@ -254,6 +254,7 @@ package acf_tb_mon_pkg;
     int last_increment;
     int reads_meeting;
     int reads_after;
+    int reads_saturating;
     int saturated_cycles;
     int shown;
 
@@ -338,6 +339,8 @@ package acf_tb_mon_pkg;
                            source, read_value[c]));
             if (count_cases && amount != 0) reads_meeting++;
             else if (count_cases && amount_at(use_model, c - 1) != 0) reads_after++;
+            if (count_cases && amount != 0 && longint'(held) + amount > longint'(MON_COUNTER_MAX))
+              reads_saturating++;
           end
           value = saturating_add('0, amount);
         end else begin
@@ -382,8 +385,9 @@ package acf_tb_mon_pkg;
                    "%s: %0d reads and flop values differ from the counter rule between cycles %0d and %0d",
                    name, wrong, first, last));
       report.note($sformatf(
-                  "%s: %0d reads from cycle %0d, %0d in an increment cycle, %0d in the cycle after one, %0d cycles at saturation",
-                  name, read_at.size(), first, reads_meeting, reads_after, saturated_cycles));
+                  "%s: %0d reads from cycle %0d, %0d in an increment cycle, %0d of them where it would saturate, %0d in the cycle after one, %0d cycles at saturation",
+                  name, read_at.size(), first, reads_meeting, reads_saturating, reads_after,
+                  saturated_cycles));
       if (!need_model) return;
       if (!has_model) report.note($sformatf("%s: the model made no step, so every read must be zero", name));
       wrong = replay(first, last, 1'b1, 1'b0, 1'b1, 1'b0, "model");
@@ -456,6 +460,8 @@ package acf_tb_mon_pkg;
     logic [IRQ_W-1:0] sets[int];
     int model_events[IRQ_W];
     int clears_meeting[IRQ_W];
+    int clears_other[IRQ_W];
+    int masks_meeting[IRQ_W];
     int clears_free[IRQ_W];
     int enabled_high[IRQ_W];
     int disabled_low[IRQ_W];
@@ -571,6 +577,8 @@ package acf_tb_mon_pkg;
         set = sets.exists(c) ? sets[c] : '0;
         for (int b = 0; b < IRQ_W; b++) begin
           if (c > first && clear[b] && set[b]) clears_meeting[b]++;
+          if (c > first && !clear[b] && (clear & ~IRQ_W'(1 << b)) != '0 && set[b]) clears_other[b]++;
+          if (c > first && mask_writes.exists(c) && set[b]) masks_meeting[b]++;
           if (c > first && clear[b] && !set[b] && value[b]) clears_free[b]++;
         end
         value = (value & ~clear) | set;

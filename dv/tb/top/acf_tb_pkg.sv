@@ -74,6 +74,15 @@ package acf_tb_pkg;
     bit slverr;
   } apb_access_t;
 
+  // An APB access planned for one cycle, with the value it returned
+  typedef struct {
+    int cycle;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    string what;
+  } timed_access_t;
+
   typedef struct {
     int start;
     int stop;

@@ -213,6 +213,65 @@ package acf_tb_rx_pkg;
     endfunction
   endclass
 
+  localparam int PRE_FEC_INNER_MAX = 9;
+
+  // Single flips of one PRE_FEC run, one in each end frame and a drawn number between.
+  // The frame field of each flip counts from the first frame of the run.
+  class acf_tb_pre_fec_run;
+    rand int inner_flips;
+    rand int first_row;
+    rand int last_row;
+    int avoid_total;
+    int run_frames;
+    row_burst_t flips[$];
+    acf_tb_random payload;
+
+    constraint c_inner {inner_flips inside {[1 : PRE_FEC_INNER_MAX]};}
+    // Keep row 0 clean, because it holds the marker that the aligner judges
+    constraint c_ends {
+      first_row inside {[1 : 3]};
+      last_row inside {[ROW_W - 2 : ROW_W - 1]};
+    }
+    constraint c_differ {inner_flips + 2 != avoid_total;}
+
+    function new(int seed, int frames);
+      payload = new(seed * 29 + 3);
+      avoid_total = 0;
+      run_frames = frames;
+      this.srandom(seed);
+    endfunction
+
+    function void post_randomize();
+      flips.delete();
+      flips.push_back('{frame_counter: 0, row: first_row, column: payload.below(ROW_INFO_W),
+                        length: 1});
+      for (int i = 0; i < inner_flips; i++)
+        flips.push_back('{frame_counter: 1 + payload.below(run_frames - 2),
+                          row: 1 + payload.below(ROW_W - 1), column: payload.below(ROW_INFO_W),
+                          length: 1});
+      flips.push_back('{frame_counter: run_frames - 1, row: last_row,
+                        column: payload.below(ROW_INFO_W), length: 1});
+    endfunction
+
+    function int total();
+      return flips.size();
+    endfunction
+  endclass
+
+  // One PRBS_CHK_EN window written while the receive shadow loads in every cycle
+  class acf_tb_held_window;
+    rand int lead;
+    rand int span;
+
+    // A span of two cycles puts the two writes back to back on APB
+    constraint c_lead {lead inside {[6 : 40]};}
+    constraint c_span {span inside {[2 : 30]};}
+
+    function new(int seed);
+      this.srandom(seed);
+    endfunction
+  endclass
+
   // Port-level line loopback through the channel model
   class acf_line_channel;
     tb_vif_t vif;
@@ -882,15 +941,20 @@ package acf_tb_rx_pkg;
     endfunction
 
     // RX_SRST holds m_client low while set and in the cycle after. CTRL acts in the
-    // cycle after the write completes.
+    // cycle after the write completes, and rst_n clears it.
     function bit port_held(int cycle);
       bit held;
       while (ctrl_seen < log.apb.size() && log.apb[ctrl_seen].cycle < cycle) begin
         apb_access_t access;
         access = log.apb[ctrl_seen];
         ctrl_seen++;
-        if (access.write && !access.slverr && access.addr == REG_CTRL)
+        if (access.write && !access.slverr && access.addr == REG_CTRL &&
+            access.cycle >= log.reset_release)
           ctrl_now = merge_write(ctrl_now, access.data, access.strb, write_mask(REG_CTRL));
+      end
+      if (cycle <= log.reset_release) begin
+        ctrl_now = '0;
+        srst_before = 1'b0;
       end
       held = ctrl_now[CTRL_RX_SRST] || srst_before;
       srst_before = ctrl_now[CTRL_RX_SRST];

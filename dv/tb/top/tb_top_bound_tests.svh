@@ -10,6 +10,8 @@
   localparam int BOUND_PRBS_SHIFT = 4;
   localparam int BOUND_FIRST_FLIPS[5][2] = '{'{0, 301}, '{1, 377}, '{1, 455}, '{2, 512}, '{3, 600}};
   localparam int BOUND_NEXT_FLIPS[3][2] = '{'{0, 333}, '{2, 421}, '{3, 590}};
+  localparam int BOUND_HELD_WINDOWS = 6;
+  localparam int BOUND_HELD_SETTLE = 12;
 
   typedef struct {
     int index;
@@ -46,6 +48,59 @@
     bound_lead = last_access() - called;
     env.report.note($sformatf("an APB write completes %0d cycles after its call", bound_lead));
   endtask
+
+  // Complete each access in its planned cycle. Accesses two cycles apart run back to back
+  // with psel held, the closest spacing that APB allows.
+  task automatic timed_accesses(timed_access_t plan[$], output timed_access_t done[$]);
+    foreach (plan[i]) begin
+      timed_access_t entry;
+      bit chained;
+      entry = plan[i];
+      chained = i > 0 && plan[i].cycle == plan[i-1].cycle + 2;
+      if (!chained) begin
+        env.report.check(vif.cycle < entry.cycle - 1, $sformatf(
+                         "cycle %0d: too late for an access in cycle %0d", vif.cycle, entry.cycle));
+        do @(negedge vif.clk); while (vif.cycle < entry.cycle - 1);
+      end
+
+      // Drive the setup and access phases
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = entry.write;
+      vif.paddr = entry.addr;
+      vif.pwdata = entry.write ? entry.data : 32'h0;
+      vif.pstrb = entry.write ? 4'hF : 4'h0;
+      vif.pprot = 3'b010;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      @(posedge vif.clk);
+      env.report.check(vif.pready === 1'b1 && vif.pslverr === 1'b0, $sformatf(
+                       "cycle %0d: access to 0x%03h with pready %b pslverr %b", vif.cycle,
+                       entry.addr, vif.pready, vif.pslverr));
+      env.report.check(vif.cycle == entry.cycle, $sformatf(
+                       "access to 0x%03h completed in cycle %0d, planned for %0d", entry.addr,
+                       vif.cycle, entry.cycle));
+      entry.cycle = vif.cycle;
+      if (!entry.write) entry.data = vif.prdata;
+      env.log.apb.push_back('{cycle: entry.cycle, addr: entry.addr, data: entry.data,
+                              strb: entry.write ? 4'hF : 4'h0, write: entry.write,
+                              slverr: vif.pslverr});
+      done.push_back(entry);
+
+      // Idle unless the next access follows at once
+      @(negedge vif.clk);
+      if (i + 1 >= plan.size() || plan[i+1].cycle != entry.cycle + 2) env.apb.idle();
+    end
+  endtask
+
+  function automatic timed_access_t timed_read(int cycle, logic [11:0] addr, string what);
+    return '{cycle: cycle, write: 1'b0, addr: addr, data: 32'h0, what: what};
+  endfunction
+
+  function automatic timed_access_t timed_write(int cycle, logic [11:0] addr, logic [31:0] data,
+                                               string what);
+    return '{cycle: cycle, write: 1'b1, addr: addr, data: data, what: what};
+  endfunction
 
   // Complete a write in the planned cycle
   task automatic bound_write_at(bound_write_t entry);
@@ -544,6 +599,94 @@
                      first_count, next_count));
   endtask
 
+  // PRBS_CHK_EN switched on and off while the receive path is held in RX_SRST, then while it
+  // hunts on a random line, where the receive shadow loads in every cycle. Each window counts
+  // the words from the second cycle after the enabling write to the cycle after the disabling
+  // one.
+  task automatic test_bound_held();
+    acf_tb_held_window window;
+    int chained;
+    logic [31:0] cleared;
+    read_header();
+    watchdog_cycles = 40 * FRAME_WORDS;
+    window = new(seed);
+    chained = 0;
+    line.random_source = 1'b1;
+    line.keep_words = 1'b1;
+    rx_reset(1'b1);
+    env.apb.write(REG_LINE_CFG, 32'h0);
+    env.apb.read(REG_PRBS_ERR, cleared);
+    env.report.note($sformatf("cycle %0d: random line, receive path held in RX_SRST", vif.cycle));
+    for (int k = 0; k < 2 * BOUND_HELD_WINDOWS; k++) begin
+      timed_access_t plan[$];
+      timed_access_t done[$];
+      logic [31:0] value;
+      logic [31:0] status;
+      int on;
+      int off;
+      longint expected;
+      string others;
+      string held;
+      held = k < BOUND_HELD_WINDOWS ? "in RX_SRST" : "out of frame";
+
+      // Release the receive path half way, so that it hunts on the random line
+      if (k == BOUND_HELD_WINDOWS) begin
+        rx_reset(1'b0);
+        env.wait_cycles(2 * FRAME_WORDS);
+        env.report.note($sformatf("cycle %0d: RX_SRST released", vif.cycle));
+      end
+      if (k % BOUND_HELD_WINDOWS == 0) begin
+        if (window.randomize() with {span == 2;} == 0) env.abort("held window constraints failed");
+      end else if (window.randomize() == 0) begin
+        env.abort("held window constraints failed");
+      end
+
+      // Check that PRBS_ERR stays at zero while the checker is off
+      env.apb.read(REG_PRBS_ERR, value);
+      env.report.check(value == 0, $sformatf("cycle %0d, %s: PRBS_ERR %0d with the checker off",
+                                             last_access(), held, value));
+      env.apb.read(REG_STATUS, status);
+      env.report.check(!status[STATUS_IN_FRAME], $sformatf(
+                       "cycle %0d, %s: STATUS 0x%08h in frame on a random line", last_access(),
+                       held, status));
+
+      // Switch the checker on and off in the drawn cycles
+      on = vif.cycle + 2 + window.lead;
+      off = on + window.span;
+      if (window.span == 2) chained++;
+      plan.push_back(timed_write(on, REG_LINE_CFG, 32'h1 << LINE_PRBS_CHK, "checker on"));
+      plan.push_back(timed_write(off, REG_LINE_CFG, 32'h0, "checker off"));
+      timed_accesses(plan, done);
+      env.wait_cycles(BOUND_HELD_SETTLE);
+      env.apb.read(REG_PRBS_ERR, value);
+
+      // Compare with the words counted, naming the shifted windows that fit the value read
+      expected = bound_prbs_window(on + 1, off + 1);
+      env.report.check(expected > 0, $sformatf(
+                       "%s: line words of cycles %0d..%0d not kept or free of PRBS errors", held,
+                       on + 2, off + 1));
+      others = "";
+      if (longint'(value) != expected)
+      for (int shift = -BOUND_PRBS_SHIFT; shift <= BOUND_PRBS_SHIFT; shift++) begin
+        if (shift == 0) continue;
+        if (bound_prbs_window(on + 1 + shift, off + 1 + shift) == longint'(value))
+          others = {others, $sformatf(" a shift of %0d cycles", shift)};
+      end
+      env.report.check(longint'(value) == expected, $sformatf(
+                       "%s, writes in cycles %0d and %0d: PRBS_ERR %0d, expected %0d for the words of cycles %0d..%0d%s",
+                       held, on, off, value, expected, on + 2, off + 1,
+                       others == "" ? "" : {", the value read fits", others}));
+      if (longint'(value) != expected)
+        rx_env.scoreboard.record_failure(off + 1, $sformatf(
+                                         "PRBS_ERR %0d for the words of cycles %0d..%0d",
+                                         expected, on + 2, off + 1), $sformatf("%0d%s", value,
+                                                                                others));
+      env.report.note($sformatf("%s: checker written on in cycle %0d and off in %0d, PRBS_ERR %0d, words of cycles %0d..%0d give %0d",
+                                held, on, off, value, on + 2, off + 1, expected));
+    end
+    env.report.check(chained > 0, "no window with its two writes back to back");
+  endtask
+
   // Run a receive boundary test by name, returning zero for an unknown name
   task automatic run_bound_test(string name, output bit found);
     found = 1'b1;
@@ -551,6 +694,7 @@
       "rx_bound_pre_fec": test_bound_pre_fec();
       "rx_bound_bypass": test_bound_bypass();
       "rx_bound_shadow": test_bound_shadow();
+      "rx_bound_held": test_bound_held();
       default: found = 1'b0;
     endcase
   endtask

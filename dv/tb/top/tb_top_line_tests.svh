@@ -582,6 +582,115 @@
     finish_line_run(mark);
   endtask
 
+  // TX_SRST and RX_SRST set by one CTRL write and cleared by one, then rst_n asserted while
+  // both are set again, which clears CTRL so that both paths run when the block leaves reset
+  task automatic test_line_srst_both();
+    int set_cycle;
+    int release_cycle;
+    int read_cycle;
+    int locks;
+    int client_first;
+    int gcc_first;
+    int cycles;
+    int released;
+    logic [31:0] value;
+    irq_mark_t mark;
+    watchdog_cycles = 100 * FRAME_WORDS;
+    start_reset_run(RESET_TEST_W, mark);
+    env.wait_cycles(FRAME_WORDS / 2 + line_random.below(FRAME_WORDS));
+
+    // Set both soft resets in one write, with both transmit sources offering
+    env.client.valid_percent = 100;
+    env.gcc.valid_percent = 100;
+    locks = rx_env.predictor.aligner.sync_cycles.size();
+    env.ctrl[CTRL_TX_SRST] = 1'b1;
+    env.ctrl[CTRL_RX_SRST] = 1'b1;
+    ctrl_write_read(env.ctrl, -1, reg_ctrl, set_cycle, value, read_cycle);
+    env.report.note($sformatf("TX_SRST and RX_SRST set in cycle %0d", set_cycle));
+    env.report.check(value == 32'h3, $sformatf("cycle %0d: CTRL 0x%08h after setting both bits",
+                                               read_cycle, value));
+    env.wait_cycles(4);
+    flush_gcc_expectations(1'b1);
+    env.wait_cycles(2 * FRAME_WORDS + line_random.below(FRAME_WORDS));
+
+    // Clear both in one write
+    env.log.t0_online = -1;
+    env.ctrl[CTRL_TX_SRST] = 1'b0;
+    env.ctrl[CTRL_RX_SRST] = 1'b0;
+    ctrl_write_read(env.ctrl, -1, reg_status, release_cycle, value, read_cycle);
+    env.report.note($sformatf("TX_SRST and RX_SRST cleared in cycle %0d", release_cycle));
+    env.report.check(value[1:0] inside {ALIGN_HUNT, ALIGN_PRESYNC} && !value[status_in_frame],
+                     $sformatf("cycle %0d: STATUS 0x%08h right after the release", read_cycle,
+                               value));
+    env.wait_cycles(4);
+
+    // Check the first transfers and frame 0 after the release
+    client_first = -1;
+    foreach (env.log.client_beats[i])
+      if (env.log.client_beats[i].cycle > set_cycle && client_first < 0)
+        client_first = env.log.client_beats[i].cycle;
+    gcc_first = -1;
+    foreach (env.log.gcc_beats[i])
+      if (env.log.gcc_beats[i].cycle > set_cycle && gcc_first < 0) gcc_first = env.log.gcc_beats[i].cycle;
+    env.report.check(client_first == release_cycle + 2 && gcc_first == release_cycle + 2, $sformatf(
+                     "first s_client word in cycle %0d and s_gcc byte in %0d, expected %0d",
+                     client_first, gcc_first, release_cycle + 2));
+    env.client.valid_percent = rx_env.scenario.valid_percent;
+    env.gcc.valid_percent = rx_env.scenario.gcc_valid_percent;
+    wait_frame_zero();
+    env.report.check(env.log.t0_online == release_cycle + FRAME0_AFTER_SRST, $sformatf(
+                     "frame 0 on tx_line_data in cycle %0d, expected %0d", env.log.t0_online,
+                     release_cycle + FRAME0_AFTER_SRST));
+    line_t0 = env.log.t0_online;
+
+    // Relock on the new frame 0 and deliver against the model
+    wait_model_lock(locks, 12 * FRAME_WORDS);
+    wait_output_frames(3, 14 * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+
+    // Set both again and assert rst_n while they are set
+    env.client.valid_percent = 100;
+    env.gcc.valid_percent = 100;
+    env.ctrl[CTRL_TX_SRST] = 1'b1;
+    env.ctrl[CTRL_RX_SRST] = 1'b1;
+    ctrl_write_read(env.ctrl, -1, reg_status, set_cycle, value, read_cycle);
+    env.wait_cycles(20 + line_random.below(FRAME_WORDS));
+    locks = rx_env.predictor.aligner.sync_cycles.size();
+    cycles = 3 + line_random.below(20);
+    env.log.t0_online = -1;
+    env.clock_reset.reset(cycles);
+    released = env.log.reset_release;
+    env.report.note($sformatf("rst_n low for %0d cycles with both soft resets set, block out of reset in cycle %0d",
+                              cycles, released));
+    wait_until_cycle(released);
+    restart_after_rst_n(mark);
+    env.apb.read(reg_ctrl, value);
+    env.report.check(value == 0, $sformatf("cycle %0d: CTRL 0x%08h after rst_n", last_access(),
+                                           value));
+
+    // Check that both paths run from the release
+    client_first = -1;
+    foreach (env.log.client_beats[i])
+      if (env.log.client_beats[i].cycle > set_cycle && client_first < 0)
+        client_first = env.log.client_beats[i].cycle;
+    env.report.check(client_first == released + 1, $sformatf(
+                     "first s_client word after rst_n in cycle %0d, expected %0d", client_first,
+                     released + 1));
+    env.client.valid_percent = rx_env.scenario.valid_percent;
+    env.gcc.valid_percent = rx_env.scenario.gcc_valid_percent;
+    wait_frame_zero();
+    env.report.check(env.log.t0_online == released + FRAME0_AFTER_RESET, $sformatf(
+                     "frame 0 on tx_line_data in cycle %0d after rst_n, expected %0d",
+                     env.log.t0_online, released + FRAME0_AFTER_RESET));
+    line_t0 = env.log.t0_online;
+    wait_model_lock(locks, 12 * FRAME_WORDS);
+    wait_output_frames(3, 16 * FRAME_WORDS);
+    wait_output_phase(150);
+    rx_env.read_counters();
+    finish_line_run(mark);
+  endtask
+
   // Report where the received BEI interrupt first rises against the output frames of the model
   task automatic watch_bei_irq();
     int start;
@@ -1267,6 +1376,7 @@
       case (name)
         "ln_rx_srst": test_line_rx_srst();
         "ln_tx_srst": test_line_tx_srst();
+        "ln_srst_both": test_line_srst_both();
         "ln_rst_n": test_line_rst_n();
         "ln_lomf_bdi": test_line_lomf_bdi();
         "ln_prbs_burst": test_line_prbs_burst();

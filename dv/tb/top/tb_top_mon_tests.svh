@@ -492,14 +492,14 @@
                               rx_env.predictor.gcc_all.size(), rx_env.scoreboard.gcc_out.size(),
                               gcc_counted));
 
-    // Three losses of frame: the first gives the counting delay, the next two are read in the
-    // cycle of the count and in the cycle after it
+    // Three losses of frame: the first gives the counting delay, the next two find the counter
+    // at the limit and are read in the cycle of the count and in the cycle after it
     lof_offset = 0;
     for (int loss = 0; loss < 3; loss++) begin
       int previous;
       previous = mon_counters[MON_LOF_EVENTS].last_increment;
       mon_lose_frame(bad_marker);
-      if (loss == 2) mon_deposit(MON_LOF_EVENTS, MON_COUNTER_MAX);
+      if (loss != 0) mon_deposit(MON_LOF_EVENTS, MON_COUNTER_MAX);
       if (loss == 0) begin
         while (mon_counters[MON_LOF_EVENTS].last_increment == previous &&
                vif.cycle < bad_marker + 2 * FRAME_WORDS)
@@ -540,6 +540,8 @@
     mon_require(required, 1'b1, 1'b1);
     required = '{MON_DEFERRED, MON_GCC_DROP, MON_UNCORR, MON_BEI_ACC};
     mon_require(required, 1'b1, 1'b0);
+    env.report.check(mon_counters[MON_LOF_EVENTS].reads_saturating > 0,
+                     "no read of LOF_EVENTS came in the cycle of an increment that would saturate it");
     env.report.note($sformatf("%0d line errors, model: %0d frames, %0d corrected bits, %0d uncorrectable frames",
                               line.channel.errors, rx_env.predictor.frame_ends.size(),
                               rx_env.predictor.corrected_bits, rx_env.predictor.uncorr_frames));
@@ -954,10 +956,16 @@
                        MON_EVENT_NAMES[b], mon_irq.enabled_high[b], mon_irq.disabled_low[b]));
       env.report.check(mon_irq.clears_free[b] > 0, $sformatf("%s bit never cleared by a write",
                                                              MON_EVENT_NAMES[b]));
-      env.report.note($sformatf("%s bit: %0d model events, %0d clears met an event, %0d cleared it",
+      env.report.note($sformatf("%s bit: %0d model events, %0d clears met an event, %0d cleared it, %0d clears of other bits and %0d mask writes met an event",
                                 MON_EVENT_NAMES[b], mon_irq.model_events[b],
-                                mon_irq.clears_meeting[b], mon_irq.clears_free[b]));
+                                mon_irq.clears_meeting[b], mon_irq.clears_free[b],
+                                mon_irq.clears_other[b], mon_irq.masks_meeting[b]));
     end
+    foreach (MON_EVENT_BITS[i])
+      if (MON_EVENT_BITS[i] == IRQ_UNDERRUN || MON_EVENT_BITS[i] == IRQ_PRBS_ERR)
+        env.report.check(mon_irq.clears_other[MON_EVENT_BITS[i]] > 0, $sformatf(
+                         "no IRQ_STATUS write of other bits met a %s event", MON_EVENT_NAMES[i]));
+    env.report.check(mon_irq.masks_meeting[IRQ_PRBS_ERR] > 0, "no IRQ_MASK write met a PRBS_ERR event");
     foreach (MON_EVENT_BITS[i])
       if (MON_EVENT_BITS[i] == IRQ_UNDERRUN || MON_EVENT_BITS[i] == IRQ_PRBS_ERR)
         env.report.check(mon_irq.clears_meeting[MON_EVENT_BITS[i]] > 0, $sformatf(

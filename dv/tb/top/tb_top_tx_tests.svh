@@ -209,6 +209,51 @@
     env.tx_finish();
   endtask
 
+  // TX_CFG.CHAN written in the cycle of a transmit boundary, which compares the old value, and
+  // in the cycle before one. The third write lands while the second announcement runs, so it
+  // waits for the switch and starts its own announcement four frames after the first one. Two
+  // writes before one load close the test.
+  task automatic test_tx_chan_boundary();
+    logic [1:0] chans[3] = '{CHAN_1X400, CHAN_4X100, CHAN_2X200};
+    int offsets[3] = '{0, -1, -1};
+    int gaps[3] = '{6, 1, 8};
+    int frame;
+    env.tx_start(CHAN_2X200);
+    env.client.dests = '{2'd0, 2'd1, 2'd2, 2'd3};
+    env.client.valid_percent = 100;
+    env.client.enabled = 1'b1;
+    env.gcc.enabled = 1'b1;
+    frame = (vif.cycle - env.log.t0_online) / FRAME_WORDS + 2;
+    foreach (chans[i]) begin
+      timed_access_t plan[$];
+      timed_access_t done[$];
+      int boundary;
+      boundary = env.log.t0_online + FRAME_WORDS * frame - L_CFG;
+      plan.push_back(timed_write(boundary + offsets[i], REG_TX_CFG, 32'(chans[i]), "TX_CFG.CHAN"));
+      timed_accesses(plan, done);
+      env.report.note($sformatf("cycle %0d: TX_CFG.CHAN %0d written %0d cycles from the boundary of frame %0d",
+                                done[0].cycle, chans[i], offsets[i], frame));
+      frame += gaps[i];
+      env.wait_cycles(env.log.t0_online + FRAME_WORDS * frame - L_CFG - 40 - vif.cycle);
+    end
+
+    // Set FEC_BYPASS and clear it again before one load, so that no frame is bypassed
+    begin
+      timed_access_t plan[$];
+      timed_access_t done[$];
+      int boundary;
+      boundary = env.log.t0_online + FRAME_WORDS * frame - L_CFG;
+      plan.push_back(timed_write(boundary - 3, REG_TX_CFG, 32'(CHAN_2X200) | 32'h4,
+                                 "FEC_BYPASS set"));
+      plan.push_back(timed_write(boundary - 1, REG_TX_CFG, 32'(CHAN_2X200), "FEC_BYPASS cleared"));
+      timed_accesses(plan, done);
+      env.report.note($sformatf("cycles %0d and %0d: FEC_BYPASS set and cleared before the boundary of frame %0d",
+                                done[0].cycle, done[1].cycle, frame));
+    end
+    env.wait_frames(6);
+    env.tx_finish();
+  endtask
+
   // Transmit soft reset in mid-traffic, then a transfer in the first cycle after it
   task automatic test_tx_srst();
     int release_cycle;
@@ -454,6 +499,7 @@
       "tx_err_burst": test_tx_err_burst();
       "tx_inactive": test_tx_inactive();
       "tx_chan_change": test_tx_chan_change();
+      "tx_chan_boundary": test_tx_chan_boundary();
       "tx_srst": test_tx_srst();
       "tx_srst_line": test_tx_srst_line();
       "tx_srst_prbs": test_tx_srst_prbs();
