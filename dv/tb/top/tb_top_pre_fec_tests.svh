@@ -16,7 +16,7 @@
   localparam int PRE_FEC_POLL_PHASE = 150;
   localparam int PRE_FEC_RESET_CYCLES = 60;
 
-  // A PRE_FEC run as the specification places it, with the boundary that would publish it
+  // A PRE_FEC run with the boundary that publishes it, or would have
   typedef struct {
     int lock;
     int index;
@@ -51,7 +51,7 @@
     cuts.sort();
   endfunction
 
-  // Runs of the model by the specification. Each lock starts runs of 64 output frames with its
+  // Runs of the model. Each lock starts runs of 64 output frames with its
   // first output frame. A run completes at the receive boundary of the frame after its 64th and
   // is published there, unless loss of frame or a receive reset cut the lock in or before that
   // cycle.
@@ -96,7 +96,7 @@
     end
   endfunction
 
-  // Value that a read of PRE_FEC in a cycle returns by the specification: the last published
+  // Value that a read of PRE_FEC in a cycle returns: the last published
   // run whose boundary is at least PRE_FEC_SHOW cycles earlier, zero before the first
   function automatic longint pre_fec_model(int cycle);
     pre_fec_run_t runs[$];
