@@ -845,12 +845,17 @@ in ps.
 
 Every row was run with the present constraint file. The RTL commit column gives
 the last commit of ``rtl/`` that the layout was run on, which ``make pnr`` writes
-into the unit's folder when the flow finishes. The units run on 08a46a6 have not
-changed since. acf_chan_fifo is a submodule of the transmit slot selection,
-acf_chan_track and acf_gcc_rx_fifo of the receive deframer, and acf_align_fsm
-of the frame aligner. The encoder's and generator's row trees (acf_stc_row_rem
-and acf_syn_row) were also routed clean on 08a46a6, before they were folded into
-acf_row_xor_tree, so they have no row.
+into the unit's folder when the flow finishes. The units run on 08a46a6 and
+f1472ea had not changed up to 9003b01. After 9003b01, acf_col_acc_bank,
+acf_fm_read, acf_scrambler, acf_align_fsm, acf_chan_track and acf_iter_sched
+changed only in register names, comments and unused package definitions, and
+acf_accept_fm_mux, acf_accept_fm_port and acf_accept_syn_mux took a size
+parameter whose full-size default gives the same Yosys netlist as before. Their
+layouts were not run again. acf_chan_fifo is a submodule of the transmit slot
+selection, acf_chan_track and acf_gcc_rx_fifo of the receive deframer, and
+acf_align_fsm of the frame aligner. The encoder's and generator's row trees
+(acf_stc_row_rem and acf_syn_row) were also routed clean on 08a46a6, before
+they were folded into acf_row_xor_tree, so they have no row.
 
 .. list-table::
    :header-rows: 1
@@ -999,6 +1004,42 @@ acf_row_xor_tree, so they have no row.
      - 15
      - 7,059 / 0
      - 0
+   * - acf_row_xor_tree_unit
+     - full
+     - 9003b01
+     - 9,180
+     - 1,388
+     - 0
+     - 1,761
+     - 67
+     - 2,118
+     - 44
+     - 9,149 / 0
+     - 0
+   * - acf_fm_read
+     - SEG_W 16
+     - 9003b01
+     - 10,002
+     - 1,037
+     - 0
+     - 1,328
+     - 14
+     - 1,574
+     - 13
+     - 11,495 / 0
+     - 0
+   * - acf_lane_read_mux
+     - full
+     - 9003b01
+     - 11,459
+     - 1,162
+     - 0
+     - 1,506
+     - 11
+     - 1,914
+     - 10
+     - 13,665 / 0
+     - 0
    * - acf_chan_fifo
      - full
      - 08a46a6
@@ -1010,6 +1051,42 @@ acf_row_xor_tree, so they have no row.
      - 1,950
      - 18
      - 14,569 / 0
+     - 0
+   * - acf_col_acc_bank
+     - COLUMNS 34 and ZERO_UNTIL_LOADED 1
+     - 9003b01
+     - 16,240
+     - 2,277
+     - 0
+     - 1,497
+     - 15
+     - 1,963
+     - 14
+     - 15,452 / 0
+     - 0
+   * - acf_fm_bank
+     - full
+     - 9003b01
+     - 16,256
+     - 2,005
+     - 1
+     - 872
+     - 10
+     - 1,354
+     - 13
+     - 15,705 / 0
+     - 0
+   * - acf_scrambler
+     - WORDS 2
+     - 9003b01
+     - 18,729
+     - 2,651
+     - 0
+     - 1,267
+     - 58
+     - 1,863
+     - 33
+     - 16,739 / 0
      - 0
    * - acf_gcc_rx_fifo
      - full
@@ -1024,11 +1101,13 @@ acf_row_xor_tree, so they have no row.
      - 21,190 / 0
      - 0
 
+
 Units whose pins need more die edge than their cells give are placed at a lower
 core utilization, which the Makefile sets per unit with a reason. The units
-below did not get through ``make pnr UNIT=<unit>``. The runs shared the 8 cores
-with up to eight other jobs, and the detailed routers of the pin-heavy units
-took 6 to 8 GB each, so at most one of them ran at a time when memory was short.
+below did not get through ``make pnr UNIT=<unit>``. The layouts ran two at a
+time, smallest first, each with four threads, beside simulations of two jobs
+or less. The detailed routers of the units with a low utilization took 6 to
+10 GB each.
 
 .. list-table::
    :header-rows: 1
@@ -1037,51 +1116,42 @@ took 6 to 8 GB each, so at most one of them ran at a time when memory was short.
    * - Unit
      - Furthest stage
      - Reason
-   * - acf_lane_read_mux
+   * - acf_retire_scan (6%)
      - detailed routing
-     - third run, on f1472ea at 7%. After global routing it has 11,459 cells, 1,488 ps of setup slack and 11 ps of hold slack, with 14% of the routing resources used and no overflow. Its detailed router was stopped at the start of its first iteration, and twice more in pin access after restarts from global routing, so that ``.ci/run`` had the machine without a detailed router beside it
-   * - acf_fm_bank
+     - first run on 9003b01. After global routing it has 8% of the core used, 19,942 routed nets, no overflow and no hold violation. The detailed router reached 60% of its first iteration with 1,926 violations and was ended by the kernel's out-of-memory killer at 10.1 GB while the flip-map bank's router (7 GB) ran beside it. An earlier run on an older RTL also reached detailed routing
+   * - acf_tx_gearbox
      - detailed routing
-     - third run, on f1472ea. After global routing it has 16,256 cells and one macro, 821 ps of setup slack and 14 ps of hold slack, with no overflow. Its detailed router was stopped in pin access for the same reason
-   * - acf_scrambler, WORDS 2
+     - first run, on 9003b01 at 40%. After global routing it has 36,974 cells, 41% of the core used, 27% of the routing resources, no overflow, 1,070 ps of setup slack and no hold violation. The detailed router ended its first iteration with 20,920 violations and was stopped early in its second, after 29 minutes, at the end of the session. It needs a lower utilization
+   * - acf_slot_select (30%)
      - detailed routing
-     - first run, at 15%, on 08a46a6. After global routing it has 18,729 cells, 1,284 ps of setup slack and 40 ps of hold slack, with no overflow. The detailed router reached 50% of its first iteration with 512 violations and was ended by the kernel's out-of-memory killer at 8.1 GB while other jobs shared the machine
-   * - acf_retire_scan, acf_dec_lane (25%), acf_gen_buffer, acf_tx_framer, acf_delay_line
+     - first run, on 9003b01. After global routing it has 52,008 cells, 32% of the core used, 14% of the routing resources, no overflow, 588 ps of setup slack and no hold violation. The detailed router was stopped in pin access at the end of the session
+   * - acf_dec_lane (25%), acf_gen_buffer, acf_tx_framer, acf_delay_line
      - not run on the present RTL
-     - the registered flush changed them late in the round. The earlier runs reached detailed routing (retire scan, lane, generator buffer), global routing (transmit framer) and global placement (delay line)
-   * - acf_tx_gearbox, acf_slot_select, acf_rx_deframer
+     - not reached in the order of size. Earlier runs on an older RTL reached detailed routing (lane, generator buffer), global routing (transmit framer) and global placement (delay line)
+   * - acf_rx_deframer
      - not run
-     - added to the list, not yet laid out. At full size they have 24,562, 25,838 and 37,580 generic cells (``make pnr-count``)
+     - not reached in the order of size. 37,580 generic cells at full size (``make pnr-count``)
    * - acf_out_merge (SEGMENTS 2), acf_client_rx (IN_WORDS 1), acf_frame_aligner (OFFSETS 128), acf_line_stage (WIDTH 448)
      - not run
-     - added to the list, not yet laid out. At these sizes they have 27,900, 32,040, 32,215 and 34,111 generic cells (``make pnr-count``)
-   * - acf_row_xor_tree_unit
-     - not run
-     - added to the list, not yet laid out. The generator's row tree at its full 640 columns has 7,060 generic cells (``make pnr-count``)
-   * - acf_col_acc_bank, COLUMNS 34
-     - not run
-     - added to the list, not yet laid out. 10,351 generic cells (``make pnr-count``)
-   * - acf_fm_read, SEG_W 16 (10%)
-     - not run
-     - added to the list, not yet laid out. 13,541 generic cells and 2,987 pins (``make pnr-count``)
+     - not reached in the order of size. At these sizes they have 27,900, 32,040, 32,215 and 34,111 generic cells (``make pnr-count``)
    * - acf_set_write, MEMS 3 and BANKS 32 (5%)
      - not run
-     - added to the list, not yet laid out. 19,973 generic cells and 8,547 pins (``make pnr-count``)
+     - moved to the end of the order, because its 8,547 pins need a die as spread as that of the retire scan, whose router ran out of memory. 19,973 generic cells (``make pnr-count``)
    * - acf_set_mem, BANKS 32 and WORDS 4
      - not run
-     - added to the list, not yet laid out. 26,385 generic cells (``make pnr-count``)
+     - not reached in the order of size. 26,385 generic cells (``make pnr-count``)
    * - acf_close_store, DEPTH 4 (25%)
      - not run
-     - added to the list, not yet laid out. 29,290 generic cells and 3,431 pins (``make pnr-count``)
+     - not reached in the order of size. 29,290 generic cells and 3,431 pins (``make pnr-count``)
    * - acf_accept_group, LANE_COUNT 2
      - not run
-     - added to the list, not yet laid out. 1,047 pins. Its generic count at this size has not been taken
+     - added to the list, not yet laid out. 11,787 generic cells and 1,047 pins (``make pnr-count``). 194,101 generic cells and 8,173 pins at full size
    * - acf_accept_rank, LANE_COUNT 2 and QUEUES 16 (25%)
      - not run
-     - added to the list, not yet laid out. 4,117 pins. Its generic count at this size has not been taken
+     - added to the list, not yet laid out. 22,498 generic cells and 4,117 pins (``make pnr-count``). The full-size count did not finish in 35 minutes
    * - acf_accept, LANE_COUNT 2 and QUEUES 16 (5%)
      - not run
-     - added to the list, not yet laid out. 10,717 pins, of which the flip-map port outputs are 5,320. Its generic count at this size has not been taken
+     - added to the list, not yet laid out. 37,059 generic cells and 10,717 pins, of which the flip-map port outputs are 5,320 (``make pnr-count``). The full-size count did not finish in 35 minutes
 
 A unit that needs a wrapper for layout has one in ``syn/`` under its own name,
 which the flow configuration and ``make pnr-count`` read with the RTL.
@@ -1128,7 +1198,7 @@ parts, and the full unit still has no layout of its own.
    * - acf_set_write
      - MEMS 3 and BANKS 32, in the list. The module parameters default to SET_MEMS and SET_BANKS. At full size the unit has 90,686 cells and 27,523 pins
    * - acf_accept_group, acf_accept_rank, acf_accept
-     - LANE_COUNT 2, one lane pair, and QUEUES 16 of the 128 syndrome queues for the ranking stage and the acceptance cycle, in the list. With all 128 queues at 2 lanes they have 14,197 and 29,869 pins. The module parameters default to LANES and SYN_QUEUES, and the lane count also sets the flips, the lane pairs and the flip-map rows and banks. At full size the group stage has 194,101 cells and 8,173 pins. ``make pnr-count`` did not finish the other two at full size, because ABC was still running after 35 minutes on their own logic, which it receives as 1,299,731 generic gates in the ranking stage and 294,445 in the acceptance cycle, besides their submodules. The flip and group types of the update-path package keep their mask of 16 lanes and their index widths at the reduced size, so a reduced stage carries unused mask bits on its pins and places a backward flip in the flip-map word by the issue index as at 16 lanes. Its layout shows the structure of the stage, not a working decoder of 2 lanes
+     - LANE_COUNT 2, one lane pair, and QUEUES 16 of the 128 syndrome queues for the ranking stage and the acceptance cycle, in the list. At this size they have 11,787, 22,498 and 37,059 generic cells (``make pnr-count``). With all 128 queues at 2 lanes they have 14,197 and 29,869 pins. The module parameters default to LANES and SYN_QUEUES, and the lane count also sets the flips, the lane pairs and the flip-map rows and banks. At full size the group stage has 194,101 cells and 8,173 pins. ``make pnr-count`` did not finish the other two at full size, because ABC was still running after 35 minutes on their own logic, which it receives as 1,299,731 generic gates in the ranking stage and 294,445 in the acceptance cycle, besides their submodules. The flip and group types of the update-path package keep their mask of 16 lanes and their index widths at the reduced size, so a reduced stage carries unused mask bits on its pins and places a backward flip in the flip-map word by the issue index as at 16 lanes. Its layout shows the structure of the stage, not a working decoder of 2 lanes
    * - acf_close_store
      - DEPTH 4, in the list. The module parameter defaults to CS_DEPTH. At the full depth of 16 the store has 122,329 cells
    * - acf_flip_map
