@@ -95,9 +95,9 @@ figures of the model.
 | Aligner hold at an input error ratio of 1e-2 | `make test` (`frame_aligner_noisy`), `make regress` (`cn_lock_hold_1e-2`) | 2,000 frames with no bad marker; at the top level 210 frames with 859,410 line errors and no loss of frame | holds lock |
 | W changes 6-2, 2-6, 6-5-6, 4-2-3 and random, end to end | `make test` (`rx_w_change_*`, `rx_bound_w`) | every client word delivered once and bit for bit equal to the model, catch-up at the specified rate | no word lost or duplicated |
 | GCC at 256 bytes a frame with `m_gcc` backpressure | `make test` (`gl_gcc_full`) | 5,610 bytes received, 4,802 delivered in order and 808 dropped and counted, as the FIFO model gives | every byte delivered or counted |
-| Line and branch coverage, cover points | `make coverage` | 99.9% of 2,850 line points and 99.7% of 780 branch points, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason. All 44 cover properties and every covergroup bin hit | 90%, and the test plan's cover points |
-| Tests | `make test`, `make mutants`, `make formal` | 195 tests passed with none flagged as known, 29 of 29 mutants killed, 9 proofs closed | |
-| CI run from a clean clone, empty HOME | `.ci/run` | every check passed in 1,164 s (19 minutes) with 8,836 s of CPU in its steps, on 8 cores with nothing heavy beside it | about half an hour on 8 cores |
+| Line and branch coverage, cover points | `make coverage` | 99.9% of 2,835 line points and 99.7% of 782 branch points, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason. All 44 cover properties and every covergroup bin hit | 90%, and the test plan's cover points |
+| Tests | `make test`, `make mutants`, `make formal` | 200 tests passed with none flagged as known, 29 of 29 mutants killed, 9 proofs closed | |
+| CI run from a clean clone, empty HOME | `.ci/run` | every check passed in 1,292 s (22 minutes) with 10,039 s of CPU in its steps, on 8 cores with nothing heavy beside it | about half an hour on 8 cores |
 
 ### Synthesis, layout and gate level
 
@@ -126,4 +126,4 @@ figures of the model.
 | A transmitted BEI can repeat or skip a received frame's count | BEI reports the uncorrectable count of the last receive frame that finished output (interface specification, section Counter and interrupt timing). While the receive output pauses after a lock or an increase of W, one count is sent in several transmit frames, and while the output catches up after a decrease of W some counts are never sent, so the far end's BEI_ACC over- or under-counts in those frames. The behaviour is specified as it is built. A fix would sum the counts finished since the framer last took BEI and clear the sum at each take |
 | A receive boundary in the cycle of an epoch start is not reached by a test | It cannot be reached at the ports. Only full catch-up frames move the boundary against the epochs, by 18 cycles each, so it meets an epoch start after 92 of them in a row, but the latency between W = 2 and W = 6 allows at most 71. Lock, RX_SRST and loss of frame restart the output on time. This is reasoned from the specification's timing and was not shown by a test. `rx_bound_w` loads W two cycles before and after an epoch start, the closest phases that occur, and `dec_core_w_at_start` changes W exactly at each epoch start at the core's ports |
 | Some requests that meet are not placed to the cycle | No test makes these pairs meet in the cycle that the interface specification names: a transmit shadow written in its load cycle or under TX_SRST, an `s_client` word or `s_gcc` byte in the cycle of the CTRL write that sets TX_SRST, an `s_client` word in the cycle slot 0 leaves its FIFO at a switch, an `s_gcc` byte in a cycle that starts with 256 unassigned bytes while the snapshot takes bytes, loss of frame decided in the cycle of an RX_SRST write, and ERR_RATIO_EN and ERR_BURST_EN on one line bit. Three more occur only by chance in random traffic, where the replays and FIFO checkers judge them: an `s_client` word for a full FIFO in the cycle a word leaves it, a received GCC byte for a full FIFO while `m_gcc` takes one, and a byte on `m_gcc` in the cycle of an RX_SRST write. |
-| `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 8,836 s of CPU on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
+| `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 10,039 s of CPU on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
