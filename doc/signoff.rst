@@ -1232,9 +1232,9 @@ finished after 30 minutes of Yices.
 Continuous integration
 ======================
 
-A clean clone of this release ran ``.ci/run`` with an empty HOME on the 8-core
-machine with nothing heavy beside it, and every check passed in 1,164 s with
-8,836 s of CPU in its steps.
+A clean clone of main ran ``.ci/run`` with an empty HOME on the 8-core
+machine with nothing heavy beside it, and every check passed in 1,292 s with
+10,039 s of CPU in its steps.
 
 .. list-table::
    :header-rows: 1
@@ -1245,31 +1245,31 @@ machine with nothing heavy beside it, and every check passed in 1,164 s with
      - CPU (s)
    * - ``make lint``
      - passed
-     - 144
-     - 129
+     - 191
+     - 169
    * - ``make elab``
      - passed
-     - 210
-     - 231
+     - 272
+     - 277
    * - ``make formal``
      - 9 proofs passed
-     - 89
-     - 92
+     - 115
+     - 119
    * - ``make test``
-     - 195 tests passed, none known to fail
-     - 1,124
-     - 6,295
+     - 200 tests passed, none known to fail
+     - 1,276
+     - 7,251
    * - ``make mutants``
      - 29 of 29 killed
-     - 818
-     - 2,083
+     - 906
+     - 2,217
    * - ``make coverage``
-     - 99.9% of 2,850 lines, 99.7% of 780 branches, 44 of 44 cover properties and every bin
+     - 99.9% of 2,835 lines, 99.7% of 782 branches, 44 of 44 cover properties and every bin
      - 6
      - 6
 
 ``dv/tests/durations.txt`` holds the CPU seconds of each test of this run. The
 last run on 2 cores (``taskset -c 0,1``, 177 tests) passed in 5,132 s. The
-present list has not been timed on 2 cores. It takes 8,836 s of CPU on 8 cores
+present list has not been timed on 2 cores. It takes 10,039 s of CPU on 8 cores
 against 10,175 s in that run.
 
