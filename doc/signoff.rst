@@ -1121,10 +1121,10 @@ or less. The detailed routers of the units with a low utilization took 6 to
      - first run on 9003b01. After global routing it has 8% of the core used, 19,942 routed nets, no overflow and no hold violation. The detailed router reached 60% of its first iteration with 1,926 violations and was ended by the kernel's out-of-memory killer at 10.1 GB while the flip-map bank's router (7 GB) ran beside it. An earlier run on an older RTL also reached detailed routing
    * - acf_tx_gearbox
      - detailed routing
-     - first run, on 9003b01 at 40%. After global routing it has 36,974 cells, 41% of the core used, 27% of the routing resources, no overflow, 1,070 ps of setup slack and no hold violation. The detailed router ended its first iteration with 20,920 violations and was stopped early in its second, after 29 minutes, at the end of the session. It needs a lower utilization
+     - first run, on 9003b01 at 40%. After global routing it has 36,974 cells, 41% of the core used, 27% of the routing resources, no overflow, 1,070 ps of setup slack and no hold violation. The detailed router ended its first iteration with 20,920 violations and was stopped early in its second, after 29 minutes, so that the CI run had the machine alone. It needs a lower utilization
    * - acf_slot_select (30%)
      - detailed routing
-     - first run, on 9003b01. After global routing it has 52,008 cells, 32% of the core used, 14% of the routing resources, no overflow, 588 ps of setup slack and no hold violation. The detailed router was stopped in pin access at the end of the session
+     - first run, on 9003b01. After global routing it has 52,008 cells, 32% of the core used, 14% of the routing resources, no overflow, 588 ps of setup slack and no hold violation. The detailed router was stopped in pin access for the same reason
    * - acf_dec_lane (25%), acf_gen_buffer, acf_tx_framer, acf_delay_line
      - not run on the present RTL
      - not reached in the order of size. Earlier runs on an older RTL reached detailed routing (lane, generator buffer), global routing (transmit framer) and global placement (delay line)

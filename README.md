@@ -113,7 +113,7 @@ figures of the model.
 | Issue | Reason |
 |---|---|
 | Two signals decided a cycle ahead cross units through gates | The early flush reaches about 230 flop D pins through gates, and `ctl_core_w_next` runs from the deframer and aligner flops through the W shadow's load select to the scheduler's slot register, as `rx_srst_next` does. `sched_upd_slot` now leaves the scheduler from a register (`dec_core_w_at_start`). Yosys can merge the window memory's two registered flush copies. The flat timing of commit 9003b01 met with 174 ps on a path that runs through neither |
-| `make pnr` has not laid out every unit | Nineteen units and submodules are done. acf_retire_scan ran out of memory in detailed routing at 10.1 GB with another router beside it, on its first run on the present RTL. acf_tx_gearbox (20,920 violations after the first iteration at 40%) and acf_slot_select reached detailed routing and were stopped at the end of the session. acf_dec_lane, acf_gen_buffer, acf_tx_framer, acf_delay_line, acf_rx_deframer and the units at reduced size (output merge, receive client adapter, aligner, line stage, set memory, set write, closing store and the three acceptance stages at LANE_COUNT 2, 11,787 to 37,059 generic cells) were not reached in the order of size. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
+| `make pnr` has not laid out every unit | Nineteen units and submodules are done. acf_retire_scan ran out of memory in detailed routing at 10.1 GB with another router beside it, on its first run on the present RTL. acf_tx_gearbox (20,920 violations after the first iteration at 40%) and acf_slot_select reached detailed routing and were stopped so that the CI run had the machine alone. acf_dec_lane, acf_gen_buffer, acf_tx_framer, acf_delay_line, acf_rx_deframer and the units at reduced size (output merge, receive client adapter, aligner, line stage, set memory, set write, closing store and the three acceptance stages at LANE_COUNT 2, 11,787 to 37,059 generic cells) were not reached in the order of size. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
 | `make gls` has not run every large unit at gate level | The set memories, encoder, aligner, syndrome generator and the three acceptance stages have not been swapped into `tb_top`. The set-memory library build reached about 12.6 GB and was stopped, and the others were not started. Icarus did not finish loading the set-memory, encoder or syndrome-generator netlists for the X check. Verilator's `--hierarchical` refuses the testbench's delays with `--timing`, so `make gls` compiles each repeated netlist into a library of its own (`GLS_HIER`). Checkers that read a swapped unit's internal signals are left out of that run. No planted netlist fault has been run through `tb_top`, and the large-unit runs predate the size parameters and `acf_fm_read`. At full size the set memory, set write and closing store elaborate to the same netlists as before, and the split flip map was shown equivalent by a Yosys equivalence check outside the repository |
 | Closing flips that the closing store cannot take are lost | By the specified rule a closing flip refused by the queues is lost when its closing rank reaches the free entries of the 16-entry store (`dec_core_store_full_w2` loses 12 flips as planned). No other test loses one. A row that holds a stored flip is counted as uncorrectable |
