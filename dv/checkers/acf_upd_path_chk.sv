@@ -50,6 +50,23 @@ module acf_upd_path_chk
   localparam int unsigned OWN_FIRST = ACCEPT_DELAY + 1;
   localparam int unsigned OWN_LAST = ISSUE_CYCLES + ACCEPT_DELAY;
 
+  // Number flips and flip-map banks as the architecture does, apart from the
+  // update-path package, so that a fault in its numbering is not shared
+  localparam int unsigned FLIPS_PER_LANE = 3;
+  localparam int unsigned BANK_ROWS = 16;
+  localparam int unsigned BANK_COLUMNS = 5;
+
+  if (REQS != LANES * FLIPS_PER_LANE) $error("checker expects %0d flips a lane", FLIPS_PER_LANE);
+  if (FM_BANKS != BANK_ROWS * BANK_COLUMNS) $error("checker expects 16 x 5 flip-map banks");
+
+  function automatic int unsigned lane_of_flip(input int unsigned flip);
+    return flip / FLIPS_PER_LANE;
+  endfunction
+
+  function automatic int unsigned bank_number(input int unsigned row, input int unsigned column);
+    return row * BANK_COLUMNS + column;
+  endfunction
+
   flip_group_t [REQS-1:0] flip_u;
   logic [LANE_TO_ACCEPT:1][ISSUE_IDX_W-1:0] lane_issue_q;
 
@@ -161,6 +178,7 @@ module acf_upd_path_chk
         int wanted;
         syn_t delta_pushed;
         syn_t delta_wanted;
+        int unsigned codeword;
         pushed = 0;
         wanted = 0;
         delta_pushed = '0;
@@ -176,11 +194,11 @@ module acf_upd_path_chk
           if (accept_flip[index] && flip_u[index].syn_queue == SYN_QUEUE_W'(queue)
               && flip_u[index].syn_word == SET_BANK_WORD_W'(word)) begin
             wanted = 1;
+            codeword = int'(accept_issue) * LANES + lane_of_flip(index);
             if (flip_u[index].backward) begin
-              delta_wanted = delta_wanted
-                  ^ position_syndrome[ROW_W + int'({accept_issue, flip_lane(index)})];
+              delta_wanted = delta_wanted ^ position_syndrome[ROW_W+codeword];
             end else begin
-              delta_wanted = delta_wanted ^ position_syndrome[int'({accept_issue, flip_lane(index)})];
+              delta_wanted = delta_wanted ^ position_syndrome[codeword];
             end
           end
         end
@@ -208,11 +226,15 @@ module acf_upd_path_chk
         int found;
         position = 0;
         found = 0;
+        if (accept_flip[index] && (int'(flip_u[index].fm_row) >= BANK_ROWS
+            || int'(flip_u[index].fm_col) >= BANK_COLUMNS)) begin
+          fm_once_ok = 1'b0;
+        end
         if (accept_flip[index]
-            && fm_queue_index(flip_u[index].fm_row, flip_u[index].fm_col) == FM_Q_SEL_W'(bank)) begin
+            && bank_number(flip_u[index].fm_row, flip_u[index].fm_col) == bank) begin
           if (flip_u[index].backward) begin
             position = (int'(accept_issue) + (flip_u[index].odd_row ? FM_CHUNKS / 2 : 0))
-                % FM_CHUNKS * LANES + int'(flip_lane(index));
+                % FM_CHUNKS * LANES + int'(lane_of_flip(index));
           end else begin
             position = int'(flip_u[index].fm_bit);
           end
@@ -242,9 +264,9 @@ module acf_upd_path_chk
       used = 1'b0;
       deferred = 1'b0;
       delta = '0;
-      for (int slot = 0; slot < MAX_FLIPS; slot++) begin
+      for (int slot = 0; slot < FLIPS_PER_LANE; slot++) begin
         int unsigned index;
-        index = lane * MAX_FLIPS + slot;
+        index = lane * FLIPS_PER_LANE + slot;
         if (accept_valid && (accept_flip[index] || rank_accept_flip_q2[index].primer
             || accept_stored[index])) begin
           used = 1'b1;
