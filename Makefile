@@ -322,11 +322,16 @@ GLS_STEPS ?= x top
 GLS_EACH_UNITS ?=
 # Repeated netlists, each compiled once into a library for all its instances
 GLS_HIER ?= acf_dec_lane acf_set_mem acf_fm_bank
+# Planted fault: a sed script applied to a scratch copy of one unit's netlist,
+# which must then fail the top-level test
+GLS_FAULT_UNIT ?=
+GLS_FAULT_FILE ?=
 GLS_PARAMS := $(foreach unit,$(SYN_UNITS),$(addprefix $(unit):,$(SYN_PARAMS_$(unit))))
 gls: $(foreach unit,$(GLS_UNITS) $(GLS_EACH_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
 	BUILD_DIR=$(BUILD_DIR)/gls SYN_DIR=$(SYN_DIR) GLS_UNITS="$(GLS_UNITS)" \
 	  GLS_TOP_UNITS="$(GLS_TOP_UNITS)" GLS_STEPS="$(GLS_STEPS)" GLS_EACH_UNITS="$(GLS_EACH_UNITS)" \
-	  GLS_HIER="$(GLS_HIER)" GLS_PARAMS="$(GLS_PARAMS)" JOBS=$(JOBS) dv/scripts/run_gls.sh
+	  GLS_HIER="$(GLS_HIER)" GLS_PARAMS="$(GLS_PARAMS)" GLS_FAULT_UNIT="$(GLS_FAULT_UNIT)" \
+	  GLS_FAULT_FILE="$(GLS_FAULT_FILE)" JOBS=$(JOBS) dv/scripts/run_gls.sh
 
 # Place and route units with the OpenROAD flow, each in its own folder
 pnr: $(addprefix pnr-,$(PNR_RUN))

@@ -12,6 +12,8 @@ units=${GLS_UNITS:?GLS_UNITS names the units to check}
 top_units=${GLS_TOP_UNITS:-$units}
 steps=${GLS_STEPS:-x top}
 hier_modules=${GLS_HIER:-}
+fault_file=${GLS_FAULT_FILE:-}
+fault_unit=${GLS_FAULT_UNIT:-}
 mapped_params=${GLS_PARAMS:-}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 ram_model=dv/tb/gls/fakeram7_256x256.v
@@ -192,6 +194,8 @@ measured() {
   return $rc
 }
 
+declare -A netlist_of
+
 # Build tb_top with the netlists of the given units in place of their RTL and
 # run the test on it: 0 when it passes, 1 when it fails, 2 when it cannot run
 top_test() {
@@ -201,7 +205,7 @@ top_test() {
   local skip=() netlists=() defines=() instances=() swapped=("$@")
   mkdir -p "$dir"
   for unit in "$@"; do
-    netlist=$syn_dir/$unit/${unit}_syn.v
+    netlist=${netlist_of[$unit]:-$syn_dir/$unit/${unit}_syn.v}
     rtl_file=$(grep -l -E "^module $unit( |\$|\()" $(grep -v '^-' rtl/acf.f))
     if [[ ! -s $netlist || -z "$rtl_file" ]]; then
       echo "run_gls: $unit has no netlist or no RTL file"
@@ -333,6 +337,37 @@ if [[ " $steps " == *" each "* ]]; then
     echo "run_gls: $unit: $test $verdict in $((SECONDS - started)) s"
     echo "$unit $test $verdict $((SECONDS - started))" >> "$results"
   done
+fi
+
+# Planted fault: a scratch copy of one unit's netlist, edited by the sed
+# script in GLS_FAULT_FILE and swapped into tb_top alone, must fail the test
+if [[ -n $fault_file ]]; then
+  started=$SECONDS
+  verdict=FAIL
+  netlist=$syn_dir/$fault_unit/${fault_unit}_syn.v
+  dir=$build_dir/$fault_unit/planted_top
+  mkdir -p "$dir"
+  if [[ -z $fault_unit || ! -s $netlist || ! -s $fault_file ]]; then
+    echo "run_gls: FAIL, the planted fault needs GLS_FAULT_UNIT with a netlist and a sed script"
+  elif ! sed -f "$fault_file" "$netlist" > "$dir/${fault_unit}_syn.v" ||
+      cmp -s "$netlist" "$dir/${fault_unit}_syn.v"; then
+    echo "run_gls: FAIL, $fault_file did not change the netlist of $fault_unit"
+  else
+    echo "run_gls: planted fault in a copy of $fault_unit:"
+    diff "$netlist" "$dir/${fault_unit}_syn.v" | sed 's/^/  /'
+    netlist_of[$fault_unit]=$dir/${fault_unit}_syn.v
+    top_test "$dir" "$fault_unit"
+    case $? in
+      1)
+        verdict=PASS
+        echo "run_gls: $test fails with the planted fault in $fault_unit, as it must"
+        ;;
+      0) echo "run_gls: FAIL, $test passed with the planted fault in $fault_unit" ;;
+      *) echo "run_gls: FAIL, the run with the planted fault in $fault_unit could not run" ;;
+    esac
+    unset "netlist_of[$fault_unit]"
+  fi
+  echo "$fault_unit ${test}_planted $verdict $((SECONDS - started))" >> "$results"
 fi
 
 # Summary: unit, check, verdict, seconds
