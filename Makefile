@@ -324,8 +324,8 @@ GLS_EACH_UNITS ?=
 GLS_HIER ?= acf_dec_lane acf_set_mem acf_fm_bank
 # Planted fault: a sed script applied to a scratch copy of one unit's netlist,
 # which must then fail the top-level test
-GLS_FAULT_UNIT ?=
-GLS_FAULT_FILE ?=
+GLS_FAULT_UNIT ?= acf_iter_sched
+GLS_FAULT_FILE ?= dv/tests/cases/gls_fault_iter_sched.sed
 GLS_PARAMS := $(foreach unit,$(SYN_UNITS),$(addprefix $(unit):,$(SYN_PARAMS_$(unit))))
 gls: $(foreach unit,$(GLS_UNITS) $(GLS_EACH_UNITS),$(SYN_DIR)/$(unit)/$(unit)_syn.v)
 	BUILD_DIR=$(BUILD_DIR)/gls SYN_DIR=$(SYN_DIR) GLS_UNITS="$(GLS_UNITS)" \

@@ -681,6 +681,36 @@ not enabled. The X check of ``acf_fm_bank`` also passes with the PDK's model
 (its timing block removed, which Icarus cannot parse), because none of the
 checked outputs depends on the read data.
 
+Planted netlist fault
+---------------------
+
+A planted netlist fault is a deliberate test bug that shows the gate-level
+run can fail. ``make gls`` applies the sed script of ``GLS_FAULT_FILE`` to a
+scratch copy of the netlist of ``GLS_FAULT_UNIT``, swaps the copy into
+``tb_top`` alone and requires ``rx_clean_w2`` to fail. A script that changes
+nothing, a missing netlist or a build error fails the check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Netlist
+     - Change
+     - Test
+     - Result
+   * - acf_iter_sched, unmodified
+     - none
+     - ``rx_clean_w2`` (seed 21)
+     - passed, 257 checks, 5,268 client word cycles
+   * - acf_iter_sched, scratch copy
+     - D input of the ``sched_window_close[0]`` flop inverted
+       (``dv/tests/cases/gls_fault_iter_sched.sed``)
+     - ``rx_clean_w2`` (seed 21)
+     - failed, as it must, on an assertion of ``acf_rx_timing_chk``
+
+The run was made with ``GLS_UNITS=acf_iter_sched GLS_TOP_UNITS=acf_iter_sched
+GLS_STEPS=top`` on the RTL of commit c819191, each build about 370 s.
+
 Large units in the top-level testbench
 --------------------------------------
 
@@ -1101,6 +1131,30 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 21,190 / 0
      - 0
 
+   * - acf_accept_group
+     - LANE_COUNT 2
+     - c819191
+     - 15,534
+     - 1,796
+     - 0
+     - 1,344
+     - 8
+     - 1,893
+     - 11
+     - 14,981 / 0
+     - 0
+   * - acf_accept_rank
+     - LANE_COUNT 2 and QUEUES 16
+     - c819191
+     - 20,891
+     - 2,751
+     - 0
+     - 1,094
+     - 10
+     - 1,753
+     - 8
+     - 19,987 / 0
+     - 0
 
 Units whose pins need more die edge than their cells give are placed at a lower
 core utilization, which the Makefile sets per unit with a reason. The units
@@ -1131,24 +1185,24 @@ or less. The detailed routers of the units with a low utilization took 6 to
    * - acf_rx_deframer
      - not run
      - not reached in the order of size. 37,580 generic cells at full size (``make pnr-count``)
-   * - acf_out_merge (SEGMENTS 2), acf_client_rx (IN_WORDS 1), acf_frame_aligner (OFFSETS 128), acf_line_stage (WIDTH 448)
+   * - acf_out_merge (SEGMENTS 2)
+     - detailed routing
+     - first run, on c819191. Ended by the out-of-memory killer at 23.9 GB at 20% of the first iteration (no violations so far), with the receive client adapter's router beside it
+   * - acf_client_rx (IN_WORDS 1)
+     - detailed routing
+     - first run, on c819191. 7,922 violations at 80% of the first iteration, at 20.0 GB. It was stopped when it left under 1 GB for the rest of the machine, and the kernel's out-of-memory killer ended it
+   * - acf_frame_aligner (OFFSETS 128), acf_line_stage (WIDTH 448)
      - not run
-     - not reached in the order of size. At these sizes they have 27,900, 32,040, 32,215 and 34,111 generic cells (``make pnr-count``)
+     - not reached in the order of size. At these sizes they have 32,215 and 34,111 generic cells (``make pnr-count``)
    * - acf_set_write, MEMS 3 and BANKS 32 (5%)
      - not run
      - moved to the end of the order, because its 8,547 pins need a die as spread as that of the retire scan, whose router ran out of memory. 19,973 generic cells (``make pnr-count``)
    * - acf_set_mem, BANKS 32 and WORDS 4
-     - not run
-     - not reached in the order of size. 26,385 generic cells (``make pnr-count``)
+     - detailed routing
+     - first run, on c819191. The first iteration ended with 1,606 violations, and the out-of-memory killer ended the router at 15.0 GB at the start of the second, with another router beside it. 26,385 generic cells (``make pnr-count``)
    * - acf_close_store, DEPTH 4 (25%)
-     - not run
-     - not reached in the order of size. 29,290 generic cells and 3,431 pins (``make pnr-count``)
-   * - acf_accept_group, LANE_COUNT 2
-     - not run
-     - added to the list, not yet laid out. 11,787 generic cells and 1,047 pins (``make pnr-count``). 194,101 generic cells and 8,173 pins at full size
-   * - acf_accept_rank, LANE_COUNT 2 and QUEUES 16 (25%)
-     - not run
-     - added to the list, not yet laid out. 22,498 generic cells and 4,117 pins (``make pnr-count``). The full-size count did not finish in 35 minutes
+     - detailed routing
+     - first run, on c819191. Ended by the out-of-memory killer at 15.4 GB at 50% of the first iteration with 9,540 violations, with another router beside it. 29,290 generic cells and 3,431 pins (``make pnr-count``)
    * - acf_accept, LANE_COUNT 2 and QUEUES 16 (5%)
      - not run
      - added to the list, not yet laid out. 37,059 generic cells and 10,717 pins, of which the flip-map port outputs are 5,320 (``make pnr-count``). The full-size count did not finish in 35 minutes

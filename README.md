@@ -105,7 +105,7 @@ figures of the model.
 |---|---|---|
 | Every unit mapped for ASAP7 with its RAM macros | `make synth-flat` | every unit mapped on the present RTL; cells, flops and the worst slack of each unit's endpoints in the flat timing are in `doc/signoff.rst`, section Synthesis |
 | Whole block timed at 3.0 ns, slow corner, before placement | `make synth-flat` | met on the RTL of commit 9003b01 with 174 ps of worst slack and no negative slack over 5,740,720 cells, 524,318 flops and 120 macros. The ten worst register groups: the ranking stage's `rank_accept_cs_q2` (174 ps), the flip-map banks' `older_mask_q` (298), `older_addr_q` (314), `occupancy_q` (396), `newest_mask_q` (433) and `newest_addr_q` (444), the closing store's `entry_q` (488), the ranking stage's `rank_accept_flip_q2` (500), the update path's `core_ctl_deferred` (566) and the syndrome queues' `entry_q` (605). Asynchronous reset pins untimed before placement |
-| Place and route per unit, WC and BC | `make pnr` | 19 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, all with the present constraints, among them acf_lane_read_mux, acf_fm_bank, acf_scrambler (WORDS 2), the flip map's read side acf_fm_read (SEG_W 16), the encoder's parity bank acf_col_acc_bank (COLUMNS 34) and the generator's row tree. The others are listed below |
+| Place and route per unit, WC and BC | `make pnr` | 21 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, all with the present constraints, among them acf_lane_read_mux, acf_fm_bank, acf_scrambler (WORDS 2), the flip map's read side acf_fm_read (SEG_W 16), the encoder's parity bank acf_col_acc_bank (COLUMNS 34), the generator's row tree and the acceptance group and ranking stages at 2 lanes. The others are listed below |
 | Gate level | `make gls` | on the netlists of the flat run (RTL commit f1472ea), `rx_clean_w2` (seed 21) passed in `tb_top` with each of the lane (16 instances), flip-map bank (80), flip map, closing store and output merge netlists swapped in alone, 240 checks passed and 5,268 client word cycles checked each time. The X check from reset passed in Icarus for the lane, the first request stage, the closing store, the output merge and the aligner. The 13 small units' rows predate the registered flush and the enables |
 
 ## Known issues
@@ -113,9 +113,9 @@ figures of the model.
 | Issue | Reason |
 |---|---|
 | Two signals decided a cycle ahead cross units through gates | The early flush reaches about 230 flop D pins through gates, and `ctl_core_w_next` runs from the deframer and aligner flops through the W shadow's load select to the scheduler's slot register, as `rx_srst_next` does. `sched_upd_slot` now leaves the scheduler from a register (`dec_core_w_at_start`). Yosys can merge the window memory's two registered flush copies. The flat timing of commit 9003b01 met with 174 ps on a path that runs through neither |
-| `make pnr` has not laid out every unit | Nineteen units and submodules are done. acf_retire_scan ran out of memory in detailed routing at 10.1 GB with another router beside it, on its first run on the present RTL. acf_tx_gearbox (20,920 violations after the first iteration at 40%) and acf_slot_select reached detailed routing and were stopped so that the CI run had the machine alone. acf_dec_lane, acf_gen_buffer, acf_tx_framer, acf_delay_line, acf_rx_deframer and the units at reduced size (output merge, receive client adapter, aligner, line stage, set memory, set write, closing store and the three acceptance stages at LANE_COUNT 2, 11,787 to 37,059 generic cells) were not reached in the order of size. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
+| `make pnr` has not laid out every unit | Twenty-one units and submodules are done. The detailed routers of acf_set_mem (15.0 GB), acf_close_store (15.4 GB), acf_out_merge (23.9 GB) and acf_client_rx (20.0 GB) were ended by the kernel's out-of-memory killer with another router beside them, each on its first run (set memory at the start of its second iteration with 1,606 violations, closing store at 50% of its first with 9,540, client adapter at 80% of its first with 7,922, output merge at 20% of its first with none). acf_retire_scan ran out of memory in detailed routing at 10.1 GB with another router beside it, on its first run on the present RTL. acf_tx_gearbox (20,920 violations after the first iteration at 40%) and acf_slot_select reached detailed routing and were stopped so that the CI run had the machine alone. acf_dec_lane, acf_gen_buffer, acf_tx_framer, acf_delay_line, acf_rx_deframer and the aligner, line stage, set write and acceptance cycle at reduced size were not reached in the order of size. Two detailed routers at once do not fit in 24 GB for these units, so each needs the machine alone. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
-| `make gls` has not run every large unit at gate level | The set memories, encoder, aligner, syndrome generator and the three acceptance stages have not been swapped into `tb_top`. The set-memory library build reached about 12.6 GB and was stopped, and the others were not started. Icarus did not finish loading the set-memory, encoder or syndrome-generator netlists for the X check. Verilator's `--hierarchical` refuses the testbench's delays with `--timing`, so `make gls` compiles each repeated netlist into a library of its own (`GLS_HIER`). Checkers that read a swapped unit's internal signals are left out of that run. No planted netlist fault has been run through `tb_top`, and the large-unit runs predate the size parameters and `acf_fm_read`. At full size the set memory, set write and closing store elaborate to the same netlists as before, and the split flip map was shown equivalent by a Yosys equivalence check outside the repository |
+| `make gls` has not run every large unit at gate level | The set memories, encoder, aligner, syndrome generator and the three acceptance stages have not been swapped into `tb_top`. The set-memory library build reached about 12.6 GB and was stopped, and the others were not started. Icarus did not finish loading the set-memory, encoder or syndrome-generator netlists for the X check. Verilator's `--hierarchical` refuses the testbench's delays with `--timing`, so `make gls` compiles each repeated netlist into a library of its own (`GLS_HIER`). Checkers that read a swapped unit's internal signals are left out of that run. A planted netlist fault (the D input of one window-close flop of acf_iter_sched inverted, `dv/tests/cases/gls_fault_iter_sched.sed`) fails `rx_clean_w2` in `make gls`, and the large-unit runs predate the size parameters and `acf_fm_read`. At full size the set memory, set write and closing store elaborate to the same netlists as before, and the split flip map was shown equivalent by a Yosys equivalence check outside the repository |
 | Closing flips that the closing store cannot take are lost | By the specified rule a closing flip refused by the queues is lost when its closing rank reaches the free entries of the 16-entry store (`dec_core_store_full_w2` loses 12 flips as planned). No other test loses one. A row that holds a stored flip is counted as uncorrectable |
 | At W = 2 the schedule leaves 1 to 4 bits per three frames at 1e-3 | The column half of each set gets one useful decode at W = 2, and two row bursts in adjacent blocks leave their crossing bit (`rx_model_ratio_1e-3`, `dec_core_burst_16_adjacent_w2`) |
 | The flip-map mask proof of the acceptance has not closed | `acf_accept_masks` (k-induction of depth 1) was still open after 1,350 s, after two attempts. `make formal-open` runs it. The same properties hold as assertions in all 21 `dec_core_*` tests, and a bounded run of depth 5 catches its planted fault |
@@ -124,7 +124,6 @@ figures of the model.
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant. Verilator's lint reports it |
 | The transmitted BDI and BEI are checked with a fitted delay | The interface specification gives the cycle of the receive state that each transmit frame reports (L_BACK, section Counter and interrupt timing), but the end-to-end checks still fit one delay per test within 320 cycles (+1 in most tests, -258 in `gl_line_loopback` and `gl_client_loopback`, which have few transitions). Every counter, the GCC FIFO writes and GCC_DROP, and loss of multiframe at the receive boundary are checked at their specified cycles (`check_counter`, `gl_gcc_full`, `rx_short_epochs`, `mn_*`). UNCORR, LOF_EVENTS and DEFERRED are read away from their events in the `rx_*` and `gl_*` tests, so only the `mn_*` tests would see one of them move by a cycle |
 | A transmitted BEI can repeat or skip a received frame's count | BEI reports the uncorrectable count of the last receive frame that finished output (interface specification, section Counter and interrupt timing). While the receive output pauses after a lock or an increase of W, one count is sent in several transmit frames, and while the output catches up after a decrease of W some counts are never sent, so the far end's BEI_ACC over- or under-counts in those frames. The behaviour is specified as it is built. A fix would sum the counts finished since the framer last took BEI and clear the sum at each take. By reasoning, and not shown by a test, a frame that finishes output in the few cycles between the fall of IN_FRAME and the flush of the decoder is counted in UNCORR and RX_FRAMES but reported with BEI zero, as the specified rule gives |
-| The update-path checker numbers requests and flip-map queues with the design's own functions | `acf_upd_path_chk` takes `flip_lane()` and `fm_queue_index()` from the update-path package. Both are index conventions of the architecture (flip index / 3, row x 5 + column), not results, but a fault in either would be shared by the design and the checker. The checkers' other expected values come from the specification or the reference model |
 | A receive boundary in the cycle of an epoch start is not reached by a test | It cannot be reached at the ports. Only full catch-up frames move the boundary against the epochs, by 18 cycles each, so it meets an epoch start after 92 of them in a row, but the latency between W = 2 and W = 6 allows at most 71. Lock, RX_SRST and loss of frame restart the output on time. This is reasoned from the specification's timing and was not shown by a test. `rx_bound_w` loads W two cycles before and after an epoch start, the closest phases that occur, and `dec_core_w_at_start` changes W exactly at each epoch start at the core's ports |
 | Some requests that meet are not placed to the cycle | No test makes these pairs meet in the cycle that the interface specification names: a transmit shadow written in its load cycle or under TX_SRST, an `s_client` word or `s_gcc` byte in the cycle of the CTRL write that sets TX_SRST, an `s_client` word in the cycle slot 0 leaves its FIFO at a switch, an `s_gcc` byte in a cycle that starts with 256 unassigned bytes while the snapshot takes bytes, loss of frame decided in the cycle of an RX_SRST write, and ERR_RATIO_EN and ERR_BURST_EN on one line bit. Three more occur only by chance in random traffic, where the replays and FIFO checkers judge them: an `s_client` word for a full FIFO in the cycle a word leaves it, a received GCC byte for a full FIFO while `m_gcc` takes one, and a byte on `m_gcc` in the cycle of an RX_SRST write. |
 | `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 10,039 s of CPU on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
