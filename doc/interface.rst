@@ -223,7 +223,7 @@ information bit (start + i).
      - Bit 0 is the backward defect indication, bits 1..7 are zero
    * - 184..199
      - BEI
-     - Uncorrectable codewords in the last frame output by the local receiver, saturating at 65,535
+     - Sum of the uncorrectable counts of the frames that the local receiver finished outputting since the last frame sent, saturating at 65,535
    * - 200..215
      - GCC count
      - Number of GCC bytes in this frame, 0..256
@@ -264,9 +264,10 @@ the count are zero before scrambling.
 
 BDI is set while the local receiver is out of frame (aligner in hunt or
 presync) or in loss of multiframe, or while the receive path is in reset.
-BEI is zero while the local receiver delivers no frames. Section Counter and
-interrupt timing gives the cycle of the receive state that each frame
-reports.
+BEI carries the uncorrectable count of every frame that the local receiver
+outputs in full, each in one transmit frame, and is zero while the receiver
+finishes no frame. Section Counter and interrupt timing gives the cycle of the
+receive state that each frame reports.
 
 Scrambler
 ---------
@@ -549,7 +550,7 @@ from the closing store (architecture document, section Closing flips) is
 always counted, even when the flip corrected its last error, because the
 store does not update the row's syndrome. A corrected frame can therefore be
 marked and counted, but a store flip that was a miscorrection is never left
-unmarked. The count goes to UNCORR and to BEI when the frame finishes output,
+unmarked. The count goes to UNCORR and to the BEI sum when the frame finishes output,
 and RX_FRAMES counts the frame at the same time. A frame cut short by loss of
 frame or RX_SRST is not counted. The BEI field of a received frame is taken
 when its row pair 0 is output. BEI_ACC adds it and IRQ_STATUS bit 8 is set
@@ -1213,9 +1214,10 @@ receive events are placed at the ports by the following cycles.
 The counts of one event show in one cycle, so a read never sees part of a
 row pair's corrected bits or of a frame's BEI.
 
-The BDI and BEI that transmit frame f carries report the receive state in
+The BDI and BEI that transmit frame f carries report the receive state up to
 cycle t = T(f) - L_BACK, where T(f) is the cycle in which ``tx_line_data``
-carries word 0 of the frame (section Transmit path).
+carries word 0 of the frame (section Transmit path). Let p be the last
+transmit frame before f that was sent, and t(p) = T(p) - L_BACK.
 
 .. list-table:: BDI and BEI of transmit frame f
    :header-rows: 1
@@ -1227,9 +1229,9 @@ carries word 0 of the frame (section Transmit path).
      - One if, in cycle t, STATUS.IN_FRAME is zero, STATUS.LOMF is one or
        RX_SRST holds the receive path in reset. Zero otherwise
    * - BEI
-     - The uncorrectable count of the last output frame g with D(g, 319) at
-       or before t, if STATUS.IN_FRAME was one and RX_SRST did not hold the
-       receive path in reset in any cycle from D(g, 319) to t. Zero otherwise
+     - The sum of the uncorrectable counts of the output frames g with
+       t(p) < D(g, 319) <= t, saturating at 65,535. If no frame was sent
+       since ``rst_n``, the sum starts in cycle R
 
 The receive state changes in these cycles:
 
@@ -1239,16 +1241,41 @@ The receive state changes in these cycles:
 - STATUS.LOMF changes in the cycle that section Receive path gives.
 - RX_SRST holds the receive path in reset from cycle c + 1 to cycle c', as
   section Resets defines them.
+- A frame g that finishes output adds its count to the BEI sum in D(g, 319),
+  the cycle in which UNCORR takes it (UNCORR shows it from D(g, 319) + 1).
+  Loss of frame declared at the marker of line frame m flushes the decoder in
+  cycle L(m) + 8, so a frame with D(g, 319) before that cycle finishes output
+  and is counted, and a frame with row pairs still to output is cut short
+  and is not.
+
+The framer takes the sum for frame f in cycle t + 1. A count added in that
+cycle, of a frame with D(g, 319) = t + 1, goes to the sum of the next frame,
+so no count is lost or taken twice. Frame f is not sent when TX_SRST holds
+the transmit path in reset in any cycle from t to T(f), or when PRBS_GEN_EN or
+LINE_LOOPBACK in use for frame f is one (section Shadow copies). For a frame
+that TX_SRST keeps from being sent, T(f) is the cycle in which its word 0
+would have been sent, T(f - 1) + 320, or for frame 0 the cycle that section
+Resets gives. With c and c' the cycles of the CTRL writes that set and clear
+TX_SRST, frame f is not sent when c <= T(f) - 1 and c' >= t. A write that
+sets TX_SRST in T(f) or later leaves frame f sent. The counts of a frame that
+is not sent stay in the sum and go to the next frame sent, which the choice of
+p above expresses.
+
+So the BEI of a sent frame f equals the increase of UNCORR first shown by
+reads in cycles t(p) + 2 .. t + 1, short of saturation. The sum goes on
+adding while the receiver is out of frame, in loss of multiframe and under
+RX_SRST, in which no frame finishes output, and across TX_SRST. Only
+``rst_n`` clears it.
 
 The first frames after ``rst_n`` and after TX_SRST follow the same rule. After
 ``rst_n`` the receiver is out of frame, so they carry BDI one and BEI zero.
-FEC bypass on either path and client loopback move none of these cycles. Note
-that the count of one receive frame is sent again in later transmit frames
-while the receive output pauses after a lock or an increase of W, and that a
-count can be skipped while the output catches up after a decrease. The rule
-gives the bits that the framer inserts. Error insertion can flip them on the
-line, and no frame of the framer is sent while line loopback or the line PRBS
-generator is in use.
+FEC bypass on either path and client loopback move none of these cycles. The
+rule gives the bits that the framer inserts. Error insertion can flip them on
+the line. The far end's BEI_ACC adds the BEI of the frames that it outputs
+(section Receive path), so it follows the local UNCORR only while the far end
+outputs every frame sent. Counts carried by a frame that the far end does not
+output are lost there, and the frames of the line PRBS generator and of line
+loopback carry no BEI of the local receiver.
 
 Requests that meet
 ------------------
@@ -1349,6 +1376,15 @@ order is free.
        R on the registers at their reset values (section Resets)
    * - ERR_RATIO_EN and ERR_BURST_EN on the same line bit
      - The bit is flipped once
+   * - Receive frame finishes output in the cycle the framer takes BEI
+     - Its count goes to the BEI of the next transmit frame sent (section
+       Counter and interrupt timing)
+   * - Uncorrectable count added to a BEI sum that reaches 65,535
+     - The sum stays at 65,535 until the framer takes it, and the counts above
+       it are not sent
+   * - TX_SRST set between the BEI take of frame f and its word 0
+     - Frame f is not sent, and its counts go to the BEI of frame 0 after the
+       release
 
 Resets
 ======
@@ -1404,8 +1440,8 @@ completes, so the path is in reset from c + 1 to c'.
      - Zero from the assertion. Word 0 of frame 0 in R + 11
      - Zero from c + 1 to c' + 11, unless line loopback is on. Word 0 of
        frame 0 in c' + 12
-     - Not affected, except that BDI and BEI report the reset (section
-       Counter and interrupt timing)
+     - Not affected, except that BDI is one in the frames that report the
+       reset (section Counter and interrupt timing)
    * - ``rx_line_data``
      - Not searched. The first word searched is the one in R - 1
      - Not affected
@@ -1449,3 +1485,8 @@ completes, so the path is in reset from c + 1 to c'.
      - 0
      - Kept
      - Kept. The run in progress is dropped
+   * - BEI sum of the transmitted frames
+     - 0
+     - Kept. A count taken for a frame that the reset keeps from being sent
+       returns to it
+     - Kept. It goes on adding, but no frame finishes output while set
