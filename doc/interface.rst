@@ -223,7 +223,7 @@ information bit (start + i).
      - Bit 0 is the backward defect indication, bits 1..7 are zero
    * - 184..199
      - BEI
-     - Sum of the uncorrectable counts of the frames that the local receiver finished outputting since the last frame sent, saturating at 65,535
+     - Sum of the uncorrectable counts of the frames that the local receiver finished outputting from the BEI take of the last frame sent to that of this frame, saturating at 65,535
    * - 200..215
      - GCC count
      - Number of GCC bytes in this frame, 0..256
@@ -264,9 +264,10 @@ the count are zero before scrambling.
 
 BDI is set while the local receiver is out of frame (aligner in hunt or
 presync) or in loss of multiframe, or while the receive path is in reset.
-BEI carries the uncorrectable count of every frame that the local receiver
-outputs in full, each in one transmit frame, and is zero while the receiver
-finishes no frame. Section Counter and interrupt timing gives the cycle of the
+BEI carries the uncorrectable count of every frame that finishes output in the
+local receiver (its row pair 319 leaves the decoder), each in one transmit
+frame up to the saturation of the field, and is zero when no counted frame
+finished since the take of the previous frame sent. Section Counter and interrupt timing gives the cycle of the
 receive state that each frame reports.
 
 Scrambler
@@ -550,9 +551,12 @@ from the closing store (architecture document, section Closing flips) is
 always counted, even when the flip corrected its last error, because the
 store does not update the row's syndrome. A corrected frame can therefore be
 marked and counted, but a store flip that was a miscorrection is never left
-unmarked. The count goes to UNCORR and to the BEI sum when the frame finishes output,
-and RX_FRAMES counts the frame at the same time. A frame cut short by loss of
-frame or RX_SRST is not counted. The BEI field of a received frame is taken
+unmarked. The count goes to UNCORR and to the BEI sum when the frame finishes
+output, and RX_FRAMES counts the frame at the same time. A frame cut short by
+loss of frame or RX_SRST is not counted. Loss of frame declared at the marker
+of line frame m flushes the decoder in cycle L(m) + 8 (section Counter and
+interrupt timing), so a frame with D(g, 319) <= L(m) + 7 finishes output and is
+counted, and the frame after it is cut short. The BEI field of a received frame is taken
 when its row pair 0 is output. BEI_ACC adds it and IRQ_STATUS bit 8 is set
 for a nonzero value, also for a frame that is cut short later.
 With receive FEC bypass the receiver still decodes and counts, and it outputs
@@ -1216,8 +1220,10 @@ row pair's corrected bits or of a frame's BEI.
 
 The BDI and BEI that transmit frame f carries report the receive state up to
 cycle t = T(f) - L_BACK, where T(f) is the cycle in which ``tx_line_data``
-carries word 0 of the frame (section Transmit path). Let p be the last
-transmit frame before f that was sent, and t(p) = T(p) - L_BACK.
+carries word 0 of the frame (section Transmit path). A frame is sent when the
+framer places its word 0 on ``tx_line_data``. Let p be the last frame sent
+before f, in time order since ``rst_n`` and across TX_SRST, and t(p) =
+T(p) - L_BACK.
 
 .. list-table:: BDI and BEI of transmit frame f
    :header-rows: 1
@@ -1244,38 +1250,35 @@ The receive state changes in these cycles:
 - A frame g that finishes output adds its count to the BEI sum in D(g, 319),
   the cycle in which UNCORR takes it (UNCORR shows it from D(g, 319) + 1).
   Loss of frame declared at the marker of line frame m flushes the decoder in
-  cycle L(m) + 8, so a frame with D(g, 319) before that cycle finishes output
-  and is counted, and a frame with row pairs still to output is cut short
-  and is not.
+  cycle L(m) + 8, so the last frame counted before the loss has
+  D(g, 319) <= L(m) + 7.
 
-The framer takes the sum for frame f in cycle t + 1. A count added in that
-cycle, of a frame with D(g, 319) = t + 1, goes to the sum of the next frame,
-so no count is lost or taken twice. Frame f is not sent when TX_SRST holds
-the transmit path in reset in any cycle from t to T(f), or when PRBS_GEN_EN or
-LINE_LOOPBACK in use for frame f is one (section Shadow copies). For a frame
-that TX_SRST keeps from being sent, T(f) is the cycle in which its word 0
-would have been sent, T(f - 1) + 320, or for frame 0 the cycle that section
-Resets gives. With c and c' the cycles of the CTRL writes that set and clear
-TX_SRST, frame f is not sent when c <= T(f) - 1 and c' >= t. A write that
-sets TX_SRST in T(f) or later leaves frame f sent. The counts of a frame that
-is not sent stay in the sum and go to the next frame sent, which the choice of
-p above expresses.
+The framer takes the sum in cycle t + 1 of each frame that it starts, and
+clears it. A count added in that cycle, of a frame with D(g, 319) = t + 1,
+stays for the next frame, so no count is lost or taken twice. While TX_SRST
+holds the transmit path in reset the framer starts no frame and takes
+nothing, and frame 0 after the release takes in c' + 5. A frame that the
+framer has started is not sent when the CTRL write that sets TX_SRST
+completes in t + 1 .. T(f) - 1, so that the reset holds the path in T(f), or
+when PRBS_GEN_EN or LINE_LOOPBACK in use for the frame is one (section Shadow
+copies). Its taken sum then returns to the sum, so the next frame sent
+carries it. A write that sets TX_SRST in T(f) or later leaves frame f sent.
 
 So the BEI of a sent frame f equals the increase of UNCORR first shown by
-reads in cycles t(p) + 2 .. t + 1, short of saturation. The sum goes on
-adding while the receiver is out of frame, in loss of multiframe and under
-RX_SRST, in which no frame finishes output, and across TX_SRST. Only
-``rst_n`` clears it.
+reads in cycles t(p) + 2 .. t + 1, short of saturation. The sum is kept and
+only frames that finish output add to it, also while BDI is one (out of frame,
+in loss of multiframe or under RX_SRST) and across TX_SRST. Only ``rst_n``
+clears it.
 
 The first frames after ``rst_n`` and after TX_SRST follow the same rule. After
 ``rst_n`` the receiver is out of frame, so they carry BDI one and BEI zero.
 FEC bypass on either path and client loopback move none of these cycles. The
 rule gives the bits that the framer inserts. Error insertion can flip them on
-the line. The far end's BEI_ACC adds the BEI of the frames that it outputs
-(section Receive path), so it follows the local UNCORR only while the far end
-outputs every frame sent. Counts carried by a frame that the far end does not
-output are lost there, and the frames of the line PRBS generator and of line
-loopback carry no BEI of the local receiver.
+the line. The far end's BEI_ACC adds the BEI of the frames whose row pair 0
+it outputs (section Receive path), so it follows the local UNCORR only while
+the far end outputs every frame sent. Counts carried by a frame whose row
+pair 0 the far end does not output are lost there, and the frames of the line
+PRBS generator and of line loopback carry no BEI of the local receiver.
 
 Requests that meet
 ------------------
@@ -1382,9 +1385,12 @@ order is free.
    * - Uncorrectable count added to a BEI sum that reaches 65,535
      - The sum stays at 65,535 until the framer takes it, and the counts above
        it are not sent
-   * - TX_SRST set between the BEI take of frame f and its word 0
-     - Frame f is not sent, and its counts go to the BEI of frame 0 after the
-       release
+   * - CTRL write that sets TX_SRST completing in t + 1 .. T(f) - 1, between
+       the BEI take of frame f and its word 0
+     - Frame f is not sent. Its taken sum returns, and its counts go to the
+       first frame sent after the release
+   * - Frame finishes output in the cycle a taken sum returns
+     - Both add, saturating at 65,535, so the order is free
 
 Resets
 ======
@@ -1399,7 +1405,7 @@ waits through the reset completes in it.
 CTRL.TX_SRST holds the transmit path in reset: the client FIFOs, the slot
 position, the GCC buffer, the framer with its frame counter and mode
 sequencer, the encoder remainders, and the line PRBS generator and error
-insertion. The words and GCC bytes it discards are not counted. The frame
+insertion, but not the BEI sum. The words and GCC bytes it discards are not counted. The frame
 after the release is frame 0, its B_(-1) is all zeros, and the generator and
 the error groups restart with word 0 of it when they are enabled.
 
