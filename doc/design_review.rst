@@ -321,3 +321,99 @@ window for slot 0.
      - Ambiguous rule
      - The specification states that only slot 0 uses ``ctl_core_w_next``.
      - ``rx_w_change_6_2`` compares every client word with the model
+
+Review of the BEI sum
+=====================
+
+The transmitted BEI became the sum of the uncorrectable counts finished since
+the BEI take of the last frame sent, so that the far end can add every count
+once. The specification change was read by a reviewer who saw only the
+requirements and the changed specification, before the RTL landed. Cases BS-1
+to BS-7 were found in a first draft of the text, BS-8 to BS-15 in the text as
+changed for them. Every case was a fault of the text, and each was answered in
+the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BS-1
+     - The text claimed that the far end's BEI_ACC equals the local UNCORR. A far end that does not output a frame (out of frame, or frames of zeros, PRBS or line loopback) loses the counts it carried or adds words that are no counts.
+     - Wrong claim
+     - The specification says that BEI_ACC follows UNCORR only while the far end outputs every frame sent.
+     - None, a statement about the far end
+   * - BS-2
+     - The reset table said that BDI and BEI report RX_SRST. Under the sum, BEI goes on carrying the counts finished before the reset.
+     - Contradiction
+     - The RX_SRST row says that BDI is one in the frames that report the reset.
+     - ``gl_bei_sum_rx_srst``
+   * - BS-3
+     - A TX_SRST set around the take did not say which CTRL write cycle leaves the frame sent.
+     - Ambiguous rule
+     - The rule is given in the cycle c of the write. A write completing in T(f) or later leaves frame f sent.
+     - ``gl_bei_sum_tx_srst``
+   * - BS-4
+     - The cycle in which a loss of frame stops the counting was not given, so a frame finishing just after the marker that declares the loss could be counted or not.
+     - Ambiguous rule
+     - The decoder is flushed in L(m) + 8, and a frame with D(g, 319) <= L(m) + 7 is counted.
+     - ``gl_bei_sum_lof``
+   * - BS-5
+     - The relation between BEI and UNCORR reads had no window, so a test could not tell a count sent early from one sent late.
+     - Ambiguous rule
+     - The BEI of a sent frame equals the increase of UNCORR first shown by reads in t(p) + 2 .. t + 1.
+     - ``gl_bei_sum_*``
+   * - BS-6
+     - "A frame that finishes" in the take cycle could mean D(g, 319) = t or t + 1.
+     - Ambiguous rule
+     - A count added in t + 1, the take cycle, goes to the next frame.
+     - ``ctl_bei_sum``
+   * - BS-7
+     - The T(f) of a frame that TX_SRST keeps off the line was not defined, so the condition on the reset window had no cycle.
+     - Ambiguous rule
+     - Replaced by BS-8.
+     - ``gl_bei_sum_tx_srst``
+   * - BS-8
+     - With T(f) of a suppressed frame taken as T(f - 1) + 320, a reset from 9,981 to 9,990 after a frame at T = 9,680 made a phantom frame at 10,000 count as sent, so a count of 5 finished in 9,800 went to no frame.
+     - Count lost
+     - A frame is sent when the framer places its word 0 on ``tx_line_data``, p is the last frame sent in time order across TX_SRST, the framer takes nothing in reset, and a started frame is not sent when the write that sets TX_SRST completes in t + 1 .. T(f) - 1.
+     - ``gl_bei_sum_tx_srst``
+   * - BS-9
+     - The meeting row sent the counts of a frame cut by TX_SRST to frame 0 after the release, but PRBS_GEN_EN written during the reset keeps frame 0 off the line.
+     - Contradiction
+     - The row sends them to the first frame sent after the release.
+     - ``gl_bei_sum_loopback``
+   * - BS-10
+     - The text said that no frame finishes output in loss of multiframe, but frames with wrong counters are still output and counted.
+     - Wrong statement
+     - The sum is kept, and only frames that finish output add to it, also while BDI is one.
+     - ``gl_bei_sum_*`` with the BDI check of every decoded transmit frame
+   * - BS-11
+     - "Outputs in full" disagreed with the count at D(g, 319), because RX_SRST set in D(g, 319) keeps the last words of a counted frame off ``m_client``.
+     - Ambiguous rule
+     - The count is defined by row pair 319 leaving the decoder.
+     - ``rx_srst_*`` counter checks
+   * - BS-12
+     - The overhead row "since the last frame sent" did not match the window (t(p), t], and "each count once" ignored saturation.
+     - Wording
+     - The row names the takes, and the text says "up to the saturation of the field".
+     - ``gl_bei_sum_saturate``
+   * - BS-13
+     - A returned sum and a new count in one cycle had no row among the requests that meet.
+     - Missing case
+     - A row says that both add, saturating, so the order is free.
+     - ``ctl_bei_sum``
+   * - BS-14
+     - The Resets text listed the framer among what TX_SRST clears, against the table that keeps the BEI sum.
+     - Contradiction
+     - The text excepts the BEI sum.
+     - ``gl_bei_sum_tx_srst``
+   * - BS-15
+     - The flush cycle after a loss of frame was given only for BEI, though it also governs UNCORR, RX_FRAMES and ``m_client``.
+     - Wording
+     - Section Receive path gives it once for every count.
+     - ``gl_bei_sum_lof``
