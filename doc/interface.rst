@@ -554,8 +554,7 @@ marked and counted, but a store flip that was a miscorrection is never left
 unmarked. The count goes to UNCORR and to the BEI sum when the frame finishes
 output, and RX_FRAMES counts the frame at the same time. A frame cut short by
 loss of frame or RX_SRST is not counted. Loss of frame declared at the marker
-of line frame m flushes the decoder in cycle L(m) + 8 (section Counter and
-interrupt timing), so a frame with D(g, 319) <= L(m) + 7 finishes output and is
+of line frame m flushes the decoder in cycle L(m) + 8, so a frame with D(g, 319) <= L(m) + 7 finishes output and is
 counted, and the frame after it is cut short. The BEI field of a received frame is taken
 when its row pair 0 is output. BEI_ACC adds it and IRQ_STATUS bit 8 is set
 for a nonzero value, also for a frame that is cut short later.
@@ -1249,9 +1248,8 @@ The receive state changes in these cycles:
   section Resets defines them.
 - A frame g that finishes output adds its count to the BEI sum in D(g, 319),
   the cycle in which UNCORR takes it (UNCORR shows it from D(g, 319) + 1).
-  Loss of frame declared at the marker of line frame m flushes the decoder in
-  cycle L(m) + 8, so the last frame counted before the loss has
-  D(g, 319) <= L(m) + 7.
+  A frame cut short by loss of frame or RX_SRST adds nothing, and section
+  Receive path gives the cycle of the flush after a loss of frame.
 
 The framer takes the sum in cycle t + 1 of each frame that it starts, and
 clears it. A count added in that cycle, of a frame with D(g, 319) = t + 1,
