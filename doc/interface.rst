@@ -308,7 +308,10 @@ In the 34-bit vector S1 is bits 10:0, S3 bits 21:11, S5 bits 32:22 and P bit
 
 The transmitter takes B_(-1) as all zeros after its reset, so the first frame
 after a transmit reset is a valid codeword set on its own. With transmit FEC
-bypass the parity columns are sent as zeros.
+bypass the parity columns are sent as zeros. Otherwise the parity of frame f
+covers B_(f-1) as the encoder formed it for frame f - 1: with zero parity
+columns when that frame was sent in bypass, and also when the line PRBS
+generator or line loopback kept that frame off the line.
 
 Channelization
 ==============
@@ -393,12 +396,21 @@ cycles. Slot j of a frame starts in line word k(j) = floor((3,840 + 1,280 j)
 / 1,212), so if T(f) is the cycle in which ``tx_line_data`` carries word 0 of
 frame f, slot j leaves its FIFO in cycle T(f) + k(j) - L_TX. It takes the
 oldest word of its channel that was accepted before that cycle. A word
-accepted in cycle c can leave its FIFO in cycle c + 1 at the earliest.
+accepted in cycle a can leave its FIFO in cycle a + 1 at the earliest.
 
 Channel activity, the flush at a switch and the drop of inactive words all
 change in the cycle in which slot 0 of the frame leaves its FIFO, before
 that slot is taken. A word accepted in that cycle is judged by the new
 activity.
+
+After a reset the activity of frame 0 holds from the first cycle in which
+``s_client_tready`` can be high (R + 1 after ``rst_n``, c' + 2 after
+TX_SRST, section Resets), so every word accepted before slot 0 of frame 0 is
+judged by the channelization of frame 0. After TX_SRST that is the
+TX_CFG.CHAN value held in cycle c', which is the transmit boundary of frame 0
+(section Shadow copies), or the channelization in use before when that value
+is 3. A CHAN write during the reset therefore applies to frame 0, and a word
+for a channel that frame 0 does not carry is dropped and counted from c' + 2.
 
 .. list-table:: Transmit timing constants
    :header-rows: 1
@@ -425,7 +437,10 @@ accepted before cycle T(f) - L_GCC and not yet sent, up to 256, in order, and
 sets the GCC count. ``s_gcc_tready`` is low in a cycle that starts with 256
 bytes not yet assigned to a frame, also when the snapshot of the next frame
 takes bytes in that cycle, and while the transmit path is in reset or has not
-yet started after it. No byte is lost or repeated outside a transmit reset.
+yet started after it. A frame takes its snapshot whether or not it reaches
+the line, so the bytes of a frame that the line PRBS generator or line
+loopback replaces are lost, as are its client words. No byte is lost or
+repeated otherwise, outside a transmit reset.
 
 Line stage
 ----------
@@ -441,7 +456,10 @@ The PRBS checker looks at ``rx_line_data`` as it arrives, without alignment.
 For each received bit r(n) it predicts r(n - 28) XOR r(n - 31) and counts a
 mismatch as one error. A single line error therefore counts three times once
 the checker has seen 31 bits. The checker counts the words that arrive while
-the PRBS_CHK_EN value in use is one, as section Shadow copies gives.
+the PRBS_CHK_EN value in use is one, as section Shadow copies gives. It
+predicts the first word it counts from the last 31 bits of the word before it
+on ``rx_line_data``, so it keeps no history across a disable, RX_SRST or
+``rst_n``, and a clean PRBS31 stream gives no error from the first word.
 
 The line stage takes its transmit settings (PRBS_GEN_EN, LINE_LOOPBACK,
 ERR_RATIO_EN, ERR_GAP, ERR_BURST_EN and ERR_BURST) when it sends word 0 of a
@@ -451,16 +469,21 @@ Error insertion flips transmitted bits after the PRBS generator and the
 encoder. With ERR_RATIO_EN set, the last bit of every group of G consecutive
 line bits is flipped, where G is the value of ERR_GAP in use. Groups are
 counted from bit 0 of word 0 of the frame in which ERR_RATIO_EN was switched
-on or the G in use changed, and run on across frames. With ERR_BURST_EN set,
-bits POS .. min(POS + LEN, 1280) - 1 of line word WORD of every transmitted
-frame are flipped. Both can run at once, in which case a bit in both is
-flipped once.
+on or the G in use changed, and run on across frames. The G in use is the
+limited value, so a write of 50 over a G of 100 restarts nothing. With
+ERR_BURST_EN set, bits POS .. min(POS + LEN, 1280) - 1 of line word WORD of
+every transmitted frame are flipped. Both can run at once, in which case a bit
+in both is flipped once.
 
 Line loopback drives ``tx_line_data`` from ``rx_line_data``, unchanged, two
-cycles later. The transmit path keeps running behind it, so its FIFOs drain
-and count underruns as before. Client loopback drives ``m_client`` from the
-transmit slot stream, each slot's word with its channel as ``tdest`` and
-``tuser`` low, one cycle after the word leaves its FIFO, so slot j of
+cycles later. It takes priority over the PRBS generator, and no error is
+inserted into the looped words. The transmit path keeps running behind it, so
+its FIFOs drain and count underruns as before, and a PRBS generator or error
+insertion in use advances with every word as if its words were sent.
+
+Client loopback drives ``m_client`` from the transmit slot stream, each
+slot's word with its channel as ``tdest`` and ``tuser`` low, one cycle after
+the word leaves its FIFO, so slot j of
 transmit frame f is on ``m_client`` in cycle T(f) + k(j) - L_TX + 1. A fill
 word is looped like a client word, and ``m_client_tvalid`` is low in every
 looped cycle that follows no slot exit. The decoded receive output is then
@@ -1379,6 +1402,10 @@ order is free.
        R on the registers at their reset values (section Resets)
    * - ERR_RATIO_EN and ERR_BURST_EN on the same line bit
      - The bit is flipped once
+   * - PRBS_GEN_EN and LINE_LOOPBACK in use for the same frame
+     - Line loopback drives ``tx_line_data``. The PRBS generator and any error
+       insertion advance underneath as if their words were sent (section
+       Line stage)
    * - Receive frame finishes output in the cycle the framer takes BEI
      - Its count goes to the BEI of the next transmit frame sent (section
        Counter and interrupt timing)
