@@ -184,6 +184,8 @@ The core is ``acf_dec_core``, which contains three units.
 This chapter fixes the decoding schedule to the cycle. The reference model
 implements it as written, and the RTL must match the model in every corrected
 bit, deferred lane, uncorrectable count, ``m_client_tuser`` and output cycle.
+The interface specification, section Decoding schedule, names the sections of
+this chapter that are part of the specification.
 
 Ports
 -----

@@ -493,8 +493,18 @@ receiver.
 Receive path
 ============
 
-The aligner searches ``rx_line_data`` for the marker at every bit offset. A
-candidate is accepted when its Hamming distance to the marker is at most T.
+The aligner searches ``rx_line_data`` for the marker at every bit offset. The
+marker of a frame lies at offset o (0..1,279) of a word when its bit i is bit
+o + i of that word, or bit o + i - 1,280 of the next word for o + i > 1,279.
+In hunt the aligner searches every received word once, as a window of its
+1,280 offsets. An offset of a window is a candidate when at least 8 of the 16
+eight-bit chunks of the marker (marker bits 8i .. 8i + 7) match exactly, so
+every offset within a Hamming distance of 8 is a candidate. Only the lowest
+candidate of a window is compared with T, and it is a hit when its distance
+to the marker is at most T. A window whose lowest candidate fails therefore
+gives no hit, even when a higher candidate would pass. Outside hunt the
+aligner checks only the expected marker, at offset o every 320 words, and the
+marker is good when its distance is at most T and bad otherwise.
 
 .. list-table:: Aligner states
    :header-rows: 1
@@ -503,23 +513,30 @@ candidate is accepted when its Hamming distance to the marker is at most T.
      - Event
      - Next state
    * - Hunt
-     - Marker found at offset o
+     - Hit at offset o
      - Presync, expecting the marker 320 words later at o
    * - Presync
-     - Good marker, N_LOCK good markers in a row counting the first
-     - Sync
+     - Good marker that makes N_LOCK good markers in a row, counting the hit
+     - Sync (lock)
    * - Presync
      - Bad marker
      - Hunt
    * - Sync
-     - Bad marker
+     - Bad marker, N_LOSS of one
+     - Hunt, loss of frame
+   * - Sync
+     - Bad marker, N_LOSS above one
      - Loss
    * - Loss
      - Good marker
      - Sync
    * - Loss
-     - N_LOSS bad markers in a row
+     - Bad marker that makes N_LOSS bad markers in a row, counting the one
+       that left sync
      - Hunt, loss of frame
+
+A lock is an entry into sync from presync. A return from loss to sync is not
+a lock: the decoder keeps running, and no block primes it again.
 
 No port accepts a transfer while the logic behind it is in reset, so line bits
 that reach the aligner while the receive path is held in reset by ``rst_n`` or
@@ -531,17 +548,15 @@ is the cycle in which the CTRL write that clears RX_SRST completes, or the
 cycle before the block leaves reset after ``rst_n``. A marker in earlier
 words is ignored even if its last bits arrive after the release.
 
-With N_LOSS of one, a bad marker in sync returns to hunt at once and declares
-loss of frame. Only the lowest candidate offset of a window is checked, so a
-window whose lowest candidate fails gives no hit. The aligner latency, from
-the cycle in which ``rx_line_data`` carries the first bit of a row pair to the
-cycle in which the aligned row pair leaves the aligner, is 5 cycles.
+The aligner latency, from the cycle in which ``rx_line_data`` carries the
+first bit of a row pair to the cycle in which the aligned row pair leaves the
+aligner, is 5 cycles.
 
 The receiver is in frame in sync and loss. The aligner enters loss of frame
 when it goes from loss to hunt, or from sync to hunt with N_LOSS of one, and
 it stays in loss of frame through hunt and presync until it reaches sync
 again. A return to hunt by RX_SRST is not a loss of frame. The first block
-after the aligner enters sync only primes the decoder and is never output.
+after a lock only primes the decoder and is never output.
 Output starts with the next block and stops when the aligner leaves sync and
 loss. With the default thresholds the aligner is in sync at the second marker
 it sees.
@@ -553,19 +568,23 @@ and is the same for every word at the same frame position once any pause or
 catch-up has finished.
 
 A new W reaches the decoder at the first epoch start after its receive shadow
-loads. On an increase the window grows by one block per frame and the output
+loads. On an increase the window grows by one block per epoch and the output
 pauses between frames until the latency reaches the new target. On a decrease
-the output catches up: it sends frames back to back with two row pairs in 18
-of their cycles, so the latency falls by 18 cycles per frame and
-``m_client_tvalid`` is high in 300 of every 302 cycles. A change from 6 to 2
-takes 72 frames. No word is lost or repeated, and the latency never exceeds
-the W = 6 figure. STATUS.W_IN_USE gives the window of the running epoch. It is
-0 while the decoder is idle (in reset, out of frame, and during the primer
-block after lock), 1 in the first epoch after lock, and it grows by one per
-epoch up to W. STATUS.OUT_ADJUSTING is set in every cycle of a catch-up frame
-and of a pause, and it is clear from a reset or a loss of frame until the
-first output after the next lock. The architecture document, section Output
-timing, gives the exact recurrence.
+the window shrinks at once, and the output catches up: it sends frames back
+to back, with two row pairs in some of their cycles, until the latency
+reaches the new target. No word is lost or repeated, and the latency never
+exceeds the W = 6 figure. Section Decoding schedule gives the cycle of every
+output row pair, and the output timing section it names works through a
+change from 6 to 2.
+
+STATUS.W_IN_USE shows the effective window of the running epoch, which grows
+by one per epoch after a lock or an increase of W and falls to the new W in
+the first epoch of a decrease, while the output still catches up. It is 0
+while the decoder is idle (in reset, out of frame, and during the primer
+block after a lock) and 1 in the first epoch after a lock. STATUS.OUT_ADJUSTING
+is set in every cycle of a catch-up frame and of a pause, and it is clear
+from a reset or a loss of frame until the first output after the next lock.
+Section Status, counters and interrupts gives the cycles of both.
 
 ``m_client_tuser`` is high on every word of a frame whose codeword set still
 held a nonzero syndrome after its last decode. The uncorrectable count of the
@@ -574,16 +593,27 @@ from the closing store (architecture document, section Closing flips) is
 always counted, even when the flip corrected its last error, because the
 store does not update the row's syndrome. A corrected frame can therefore be
 marked and counted, but a store flip that was a miscorrection is never left
-unmarked. The count goes to UNCORR and to the BEI sum when the frame finishes
-output, and RX_FRAMES counts the frame at the same time. A frame cut short by
-loss of frame or RX_SRST is not counted. Loss of frame declared at the marker
-of line frame m flushes the decoder in cycle L(m) + 8 (section Counter and
-interrupt timing), so a frame with D(g, 319) <= L(m) + 7 finishes output and is
-counted, and the frame after it is cut short. The BEI field of a received frame is taken
-when its row pair 0 is output. BEI_ACC adds it and IRQ_STATUS bit 8 is set
-for a nonzero value, also for a frame that is cut short later.
-With receive FEC bypass the receiver still decodes and counts, and it outputs
-the received data uncorrected.
+unmarked.
+
+An output frame is a frame whose row pair 0 leaves the decoder, and it
+finishes output when its row pair 319 leaves the decoder, in cycle D(f, 319)
+(section Counter and interrupt timing). This holds under client loopback as
+well, although ``m_client`` then does not carry the decoded frames. The count
+goes to UNCORR and to the BEI sum when the frame finishes output, and
+RX_FRAMES counts the frame at the same time. A frame cut short by loss of
+frame or RX_SRST is not counted. Loss of frame declared at the marker of line
+frame m flushes the decoder in cycle L(m) + 8, so a frame with
+D(g, 319) <= L(m) + 7 finishes output and is counted, and the frame after it
+is cut short. RX_SRST set by a CTRL write that completes in cycle c flushes
+the decoder in cycle c + 1, after the row pair of that cycle has left it, so
+a frame with D(f, 319) <= c + 1 is counted. Because ``m_client`` carries no
+word from c + 1 on, a frame with D(f, 319) in c - 3 .. c + 1 is counted
+although its words due on ``m_client`` from c + 1 on are never delivered.
+
+The BEI field of a received frame is taken when its row pair 0 is output.
+BEI_ACC adds it and IRQ_STATUS bit 8 is set for a nonzero value, also for a
+frame that is cut short later. With receive FEC bypass the receiver still
+decodes and counts, and it outputs the received data uncorrected.
 
 Received GCC bytes are written into a 512-byte FIFO on ``m_gcc`` in order as
 each frame is output, also for a frame with uncorrectable codewords. The 512
@@ -597,23 +627,110 @@ descrambling, overhead capture and byte selection ahead of the FIFO. The rule
 holds for a catch-up frame, whose row pairs 0 and 1 leave the decoder in one
 cycle, and for a frame after a pause. Every frame takes at least 302 cycles,
 so the writes of a frame end before those of the next begin. All bytes of a
-frame are written even when loss of frame cuts the frame short later. RX_SRST
-stops the writes.
+frame are written even when loss of frame cuts the frame short later, as long
+as its row pair 1 is output. A frame whose row pair 1 is not output, because
+the decoder is flushed between D(f, 0) and D(f, 1), writes no byte. RX_SRST
+stops the writes. A byte written into an empty FIFO is offered on ``m_gcc``
+two cycles later, so while ``m_gcc_tready`` is high and the FIFO holds no
+older byte, byte n of frame f is on ``m_gcc`` in cycle D(f, 1) + 6 + n.
 
-The frame counter of every output frame is compared with the counter of the
-previous output frame plus one. Three mismatches in a row declare loss of
-multiframe, and one match clears it. The first frame after lock only sets the
-reference. The comparison is made at the receive boundary B(f) of the frame
-(section Shadow copies), and STATUS.LOMF takes its outcome in cycle B(f) + 2.
+The frame counter of every output frame, all 32 bits, is compared with the
+counter of the previous output frame plus one, modulo 2^32. Three mismatches
+in a row declare loss of multiframe, and one match clears it. The comparison
+is made at the receive boundary B(f) of the frame (section Shadow copies), and
+STATUS.LOMF takes its outcome in cycle B(f) + 2. The multiframe state does
+not outlive a loss of frame. When the receiver goes out of frame, or RX_SRST
+is set, the reference and the count of mismatches are dropped and
+STATUS.LOMF clears (in L(m) + 6 for loss of frame declared at the marker of
+line frame m), so it stays zero through hunt and presync. The first frame
+output after the next lock only sets the reference. A return from loss to
+sync keeps the reference.
 
-``m_client_tdest`` of a slot follows the channelization decided for its frame
-at word 3, and ``m_client_tuser`` is the flag of the frame that holds the
-slot's last bit. A frame cut short by loss of frame or a reset never delivers
-its incomplete slot.
+``m_client_tdest`` of slot j of output frame f is j mod N, where N follows
+from the channelization that the receiver decides for frame f from its own
+mode ID and the ones before it (section Channelization). The decision is made
+when row pair 0 of the frame reaches the deframer, before any slot of the
+frame is output, and STATUS.RX_CHAN shows it. ``m_client_tuser`` of a slot is
+the flag of its frame. A frame cut short by loss of frame or a reset never
+delivers its incomplete slot.
 
 A received FEC_BYPASS flag different from the RX_CFG.FEC_BYPASS value that
 the receiver uses for that frame sets STATUS.MODE_MISMATCH for that frame and
-raises its interrupt.
+raises its interrupt (table STATUS timing).
+
+Decoding schedule
+-----------------
+
+The decoder corrects the received blocks over a window of W blocks with
+parallel lanes, and the architecture document fixes its schedule to the cycle.
+These sections of its chapter Receive decoding core are part of this
+specification: Numbering, Epochs and slots, Lane results, Acceptance and
+queues with its subsections, Block state and retirement, Window changes and
+loss of frame, Closing store, Output merge, Output timing and Invariants.
+Together they give every corrected bit, every DEFERRED count, the
+uncorrectable count and ``m_client_tuser`` of every frame, and the cycle of
+every output row pair. Their signal names label steps inside the block and are
+not ports, and their notes on how the logic is built (registered copies of the
+flush, synthesis) change nothing at the ports.
+
+A lane decodes the 34-bit syndrome of its codeword (section Component code)
+within the bounded distance and then applies the overall parity. It takes the
+set of at most three distinct exponents e in 0..2,046 whose terms
+(alpha^e, alpha^(3e), alpha^(5e)) add up to S1, S3 and S5. Such a set is
+unique when it exists. The lane fails and returns no flip when there is none
+or when an exponent of it is above 1,278, outside the shortened code.
+Otherwise the flips are the positions 1278 - e of the set, and position 1,279
+is added when P differs from the parity of their number. When the set already
+holds three exponents and P differs, the lane fails instead. A syndrome of
+zero therefore gives no flip, and one that is zero but for P flips position
+1,279 alone.
+
+After each lock the line frames are numbered from the primer, line frame 0,
+whose marker brought the aligner into sync, and line frame t carries block
+B_t. L(t) is the cycle in which ``rx_line_data`` carries the first bit of its
+marker (section Counter and interrupt timing). Epoch m of the decoder starts
+in cycle E_m = L(m) for m >= 2, and epoch 1 starts in L(1) + 8 with the first
+syndrome of B_1. Output frame f is block B_f, and row pair k of it leaves the
+decoder in D(f, k) = R_f(k) + 6, where R_f(k) is its read cycle in the output
+timing section. With W unchanged since the lock, the first output frame, B_1,
+therefore leaves at the steady-state latency.
+
+.. list-table:: Terms of the decoding schedule
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Term
+     - Meaning
+   * - Set t
+     - The 640 codewords that join block B_(t-1) to B_t (section Component
+       code)
+   * - Effective window
+     - w_m, the number of sets decoded in epoch m. It grows by one per epoch
+       up to the W taken in E_m, and falls to a lower W at once
+   * - Slot
+     - The part of an epoch in which the lanes decode one set. It begins with
+       its issue cycles
+   * - Lane
+     - One of the decoders that work side by side. In each issue cycle every
+       lane reads the syndrome of one codeword of the slot's set and returns
+       up to three bit flips
+   * - Acceptance cycle
+     - The cycle A of section Counter and interrupt timing, a fixed number of
+       cycles after an issue cycle, in which every flip of that issue cycle is
+       accepted into the correction queues, kept in the closing store or
+       deferred
+   * - Deferred flip
+     - A flip into a block that is still open which neither the queues nor
+       the closing store take in its acceptance cycle. It stays in the
+       syndrome of its codeword, so a later decode of the set can find it
+       again unless the block has closed by then. DEFERRED counts each lane
+       that has at least one deferred flip once per acceptance cycle
+   * - Closing
+     - B_t closes at the end of slot 0 of one epoch. It takes no flip after
+       that, and its flag and uncorrectable count are then fixed
+   * - Closing store
+     - A small store for flips of the closing block that the queues cannot
+       take, applied when the block is output
 
 Registers
 =========
@@ -1177,12 +1294,12 @@ receive events are placed at the ports by the following cycles.
        copies), and a client word whose last bit is in row pair k is on
        ``m_client`` in D(f, k) + 4. In steady state D(f, k) = D(f, 0) + k, and
        D(f, k) is 320 W + 54 cycles after ``rx_line_data`` carries the first
-       bit of the row pair. Pauses and catch-up follow the architecture
-       document, section Output timing
+       bit of the row pair. Outside steady state D(f, k) follows section
+       Decoding schedule, which also numbers the output frames after a lock
    * - A
-     - Acceptance cycle of issue cycle c (0..39) of slot j in the epoch of line
-       frame m, L(m) + 53 j + c + 8 (architecture document, section Epochs
-       and slots)
+     - Acceptance cycle of issue cycle i (0..39) of decoder slot s in the
+       epoch of line frame m, L(m) + 53 s + i + 8 (section Decoding
+       schedule)
 
 .. list-table:: Counter and interrupt timing
    :header-rows: 1
