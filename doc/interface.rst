@@ -18,7 +18,8 @@ Ports
 
 All ports are synchronous to ``clk`` and sampled on its rising edge. The
 reset column gives the value of an output while ``rst_n`` holds the block in
-reset. Section Resets gives when each output starts after the release.
+reset. The block leaves reset in cycle R, and section Resets gives R and when
+each output starts after it.
 
 .. list-table::
    :header-rows: 1
@@ -739,10 +740,13 @@ Registers are 32 bits at word-aligned byte addresses. A read or write acts in
 the cycle that completes it (``psel``, ``penable`` and ``pready`` high). The
 address is decoded in that cycle, and ``paddr`` and ``pwrite`` must be held
 from setup to completion as APB4 requires. A read returns the value that the
-register holds at the start of that cycle, so a change in the same cycle is
-seen by the next read. ``prdata`` is zero outside the completing cycle of a
-read of a mapped address. Writes honour ``pstrb`` byte by byte. Reads of
-reserved bits return zero, and writes to them are ignored.
+register holds at the start of that cycle, so a write or event in the same
+cycle is seen by the next read. In this document the value of a register or
+field in cycle n is the value that a read in cycle n returns, and a value
+changes (rises, falls, is set or cleared) in cycle n when a read in cycle n
+is the first to return the new value. ``prdata`` is zero outside the
+completing cycle of a read of a mapped address. Writes honour ``pstrb`` byte
+by byte. Reads of reserved bits return zero, and writes to them are ignored.
 
 Every address that is not in the table below is unmapped, which includes
 0x02C, 0x058, 0x05C, 0x080 to 0xFFC and every address with ``paddr[1:0]`` not
@@ -832,13 +836,13 @@ the counter.
      - RC
      - none
      - 0
-     - Corrected ones (received one, output zero)
+     - Received ones that the decoder flips
    * - 0x034
      - CORR_ZEROS
      - RC
      - none
      - 0
-     - Corrected zeros (received zero, output one)
+     - Received zeros that the decoder flips
    * - 0x038
      - UNCORR
      - RC
@@ -1173,20 +1177,34 @@ limit applies to the value the logic uses.
 Shadow copies
 -------------
 
-Every configuration register except CTRL has a shadow copy for each path that
-uses it. A write goes to the register at once and is read back at once. It
-reaches the logic when the shadow of its path loads, and the shadow then takes
-the value the register holds. CTRL and IRQ_MASK act from the cycle after their
-write. TX_CFG.CHAN is not shadowed and is read by the transmitter at its frame
-boundary, as section Channelization describes. While a path is in reset, and
+Every configuration field has a shadow copy for each path that uses it,
+except the fields below. A write goes to the register at once and is read
+back at once. It reaches the logic when the shadow of its path loads, and the
+shadow then takes the value the register holds. While a path is in reset, and
 for the receive path also while it is out of frame, its shadow loads in every
 cycle, so a write that completes in cycle c is in use from cycle c + 2.
+
+.. list-table:: Fields without a shadow
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - In use
+   * - CTRL.TX_SRST, CTRL.RX_SRST
+     - From the cycle after the write completes (section Resets)
+   * - IRQ_MASK
+     - From the cycle after the write completes, on ``irq`` as well
+   * - TX_CFG.CHAN
+     - Read by the transmitter in the cycles in which the transmit shadow
+       loads (its frame boundary and every cycle of a transmit reset), so a
+       write is in use with the same delay as a shadowed transmit field. A
+       write during an announcement waits as section Channelization gives
 
 The transmit shadow loads at the transmit boundary of frame f, cycle
 T(f) - L_CFG. A transmit write that completes before that cycle applies from
 frame f on, and one that completes in it or later applies from frame f + 1.
-STATUS.TX_CHAN and STATUS.TX_ANNOUNCING take the values of frame f in cycle
-T(f) - 11.
+After TX_SRST the boundary of frame 0 is the last cycle of the reset, c'
+(section Resets).
 
 The receive shadow loads at the receive boundary of frame f, the cycle in
 which the deframer starts the frame. That is 2 cycles after the decoder
@@ -1213,24 +1231,72 @@ loaded there takes effect as the table gives.
        or decoded as a whole
    * - PRBS_CHK_EN
      - For the words on ``rx_line_data`` from cycle B + 1
-   * - T, N_LOCK, N_LOSS
+   * - ALIGN_CFG.T, N_LOCK, N_LOSS
      - From the next marker that the aligner judges
 
 Status, counters and interrupts
 -------------------------------
 
-STATUS.LOF is set on entry into loss of frame and cleared when the aligner
-reaches sync or by RX_SRST. STATUS.MODE_MISMATCH is set by a mismatching frame
-and cleared at the receive boundary of the next frame, when the receiver is
-out of frame, or by RX_SRST. PRE_FEC sums the corrected ones and zeros of the
-output frames in runs of 64, from the first output frame after lock. A run is
-complete at the receive boundary of the frame after its 64th frame, and it
-replaces the value there. A run cut short by loss of frame or a receive reset
-is dropped, and PRE_FEC keeps the last completed run. This includes a run
-whose 64 frames have all been output when loss of frame is declared or RX_SRST
-is set before that boundary, for example while the output pauses after an
-increase of W. The next run starts with the first output frame after the next
-lock. PRE_FEC is not cleared by a read.
+The STATUS fields change in the cycles of the table. L(m), B(f) and D(f, k)
+are the receive event cycles of section Counter and interrupt timing, and
+T(f) is the cycle of word 0 of transmit frame f (section Transmit path).
+Section Resets gives the fields under a reset.
+
+.. list-table:: STATUS timing
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Changes in
+   * - ALIGN_STATE
+     - L(m) + 5 when the marker of line frame m, checked at the expected
+       offset, changes the state. L(m) + 7 when a hit in the window of the
+       word that carries that marker ends hunt
+   * - IN_FRAME
+     - With ALIGN_STATE, as section Counter and interrupt timing gives
+   * - LOF
+     - Set in L(m) + 6 when the marker of line frame m declares loss of
+       frame. Cleared with ALIGN_STATE when the aligner reaches sync
+   * - LOMF
+     - As section Receive path gives
+   * - RX_BDI
+     - B(f) + 2, to the BDI of output frame f. Zero from L(m) + 6 when the
+       marker of line frame m takes the receiver out of frame
+   * - MODE_MISMATCH
+     - Set in B(f) + 3 by a mismatching output frame f, and cleared in
+       B(f + 1) + 1, when the next frame starts. Between two mismatching
+       frames it therefore reads zero in B(f + 1) + 1 and B(f + 1) + 2.
+       Cleared in L(m) + 6 when the receiver goes out of frame
+   * - W_IN_USE
+     - w_m in L(m) + 1 for epoch m >= 2, and 1 in L(1) + 9 for epoch 1
+       (section Decoding schedule). Zero from the cycle after a flush of the
+       decoder, L(m) + 9 for loss of frame declared at the marker of line
+       frame m
+   * - RX_CHAN
+     - B(f) + 1, to the channelization of output frame f
+   * - TX_CHAN, TX_ANNOUNCING
+     - T(f) - 11, to the values of transmit frame f
+   * - OUT_ADJUSTING
+     - High in D(f, 0) .. D(f, 319) of every frame that catches up, and in
+       every cycle after the first output row pair since a lock in which no
+       row pair leaves the decoder (a pause). Low in every other cycle, from
+       the cycle after a flush of the decoder, and until the first output
+       row pair after a lock
+
+CORR_ONES and CORR_ZEROS count the bits of each output row pair that the
+decoder flips, received ones and received zeros, over all 1,280 bits of the
+row pair: marker, overhead, payload and parity. They count the same flips
+under receive FEC bypass, although the output is then not corrected.
+
+PRE_FEC sums the same counts of the output frames in runs of 64, from the
+first output frame after lock. A run is complete at the receive boundary of
+the frame after its 64th frame, and it replaces the value there. A run cut
+short by loss of frame or a receive reset is dropped, and PRE_FEC keeps the
+last completed run. This includes a run whose 64 frames have all been output
+when loss of frame is declared or RX_SRST is set before that boundary, for
+example while the output pauses after an increase of W. The next run starts
+with the first output frame after the next lock. PRE_FEC is not cleared by a
+read.
 
 Counters are 32 bits, start at zero and saturate at 0xFFFF_FFFF, where they
 stay until read. RC means that a read returns the value and clears the
@@ -1277,8 +1343,11 @@ Counter and interrupt timing
 The counters, PRE_FEC and the interrupt status bits show each event a fixed
 number of cycles after it. The timing table gives the first cycle in which a
 read shows the event, as the read whose access phase falls in that cycle
-returns it. A read in an earlier cycle returns the value before the event. The
-receive events are placed at the ports by the following cycles.
+returns it. A read in an earlier cycle returns the value before the event.
+The cycle before the first read that shows an event is its increment cycle,
+and a counter read or an IRQ_STATUS write in that cycle meets the event as
+section Requests that meet gives. The receive events are placed at the ports
+by the following cycles.
 
 .. list-table:: Receive event cycles
    :header-rows: 1
@@ -1348,8 +1417,8 @@ receive events are placed at the ports by the following cycles.
      - B(f) + 3
    * - PRBS_ERR, bit 10
      - The PRBS checker counts errors in the word on ``rx_line_data`` in
-       cycle n
-     - n + 5
+       cycle x
+     - x + 5
    * - PRE_FEC
      - A run completes at the receive boundary of frame f, the frame after
        its 64th
@@ -1478,8 +1547,13 @@ order is free.
        without one
    * - ``s_client`` word or ``s_gcc`` byte accepted in the cycle a CTRL write
        sets TX_SRST
-     - The word or byte is accepted and then discarded by the reset without a
-       count
+     - A word for an active channel and a GCC byte are accepted and then
+       discarded by the reset without a count. A word for an inactive channel
+       is dropped and counted in TX_DROP, as section Resets gives for every
+       event detected before the reset takes effect
+   * - Fill word sent or FIFO flushed in the cycle a CTRL write sets TX_SRST
+     - Counted in UNDERRUN or TX_DROP, because the slot leaves its FIFO
+       before the reset takes effect
    * - ``s_client`` word for a full FIFO in the cycle a word leaves it
      - The word is not accepted in that cycle, because a word that leaves
        does not make room until the next cycle
@@ -1508,8 +1582,15 @@ order is free.
    * - RX_SRST set while the receiver holds an armed channelization switch
      - The switch is dropped, and RX_CHAN is 1x400G until the first frame
        after the next lock adopts its CUR_CHAN
-   * - Loss of frame decided in the cycle a CTRL write sets RX_SRST
-     - It is counted in LOF_EVENTS and sets IRQ_STATUS bit 5
+   * - Loss of frame declared at a marker judged in the cycle a CTRL write
+       sets RX_SRST, L(m) + 4 = c
+     - It is counted in LOF_EVENTS and sets IRQ_STATUS bit 5, because its
+       increment cycle is c + 1 (section Resets)
+   * - Frame that finishes output close to the cycle c in which a CTRL
+       write sets RX_SRST
+     - A frame with D(f, 319) <= c + 1 is counted, also when some of its
+       words are due on ``m_client`` from c + 1 on and are therefore not
+       delivered (section Receive path)
    * - TX_SRST and RX_SRST set or cleared by one CTRL write
      - Both act in the same cycle, each path as it does alone
    * - ``rst_n`` asserted while a soft reset bit is set
@@ -1560,11 +1641,15 @@ a count. The PRBS checker keeps running. After the release the aligner
 searches again as section Receive path describes.
 
 Neither soft reset clears registers or counters, and the APB port is served
-during both. An event that a path detected before a soft reset took effect
-is still counted. The table gives what each reset alone does at the ports
-and registers. In it, c is the cycle in which the CTRL write that sets a soft
-reset bit completes and c' the cycle in which the write that clears it
-completes, so the path is in reset from c + 1 to c'.
+during both. In this section c is the cycle in which the CTRL write that sets
+a soft reset bit completes and c' the cycle in which the write that clears it
+completes, so the path is in reset from c + 1 to c'. An event that a path
+detected before the reset took effect is still counted: the counters and
+IRQ_STATUS take every event of the path whose increment cycle (section
+Counter and interrupt timing) is c + 1 or earlier, which includes every event
+detected in cycle c, and none after it while the reset holds, except those of
+the PRBS checker. The table gives what each reset alone does at the ports and
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -1603,12 +1688,14 @@ completes, so the path is in reset from c + 1 to c'.
      - In client loopback low from c + 2, because no slot leaves a FIFO,
        until the slots of frame 0 start
      - Low from c + 1 to c' + 1, also in client loopback
-   * - ``m_gcc_tvalid``
+   * - ``m_gcc_tvalid``, ``m_gcc_tdata``
      - Low from the assertion
      - Not affected
-     - A byte on the port in cycle c and not taken in c stays valid until
-       taken. No other byte is offered from c + 1 until bytes of a frame
-       output after the next lock arrive
+     - A byte on the port in cycle c and not taken in c stays valid with its
+       data until taken, during the reset and after it, because a byte once
+       offered cannot be withdrawn. Until taken it counts toward the 512
+       bytes of the FIFO. No other byte is offered from c + 1 until bytes of
+       a frame output after the next lock arrive
    * - CTRL
      - 0
      - Not affected
@@ -1619,8 +1706,9 @@ completes, so the path is in reset from c + 1 to c'.
      - Kept. The receive shadow loads every cycle
    * - IRQ_STATUS
      - 0
-     - Kept. No transmit event while set
-     - Kept. No receive event while set, except bit 10 of the PRBS checker
+     - Kept. No transmit event after increment cycle c + 1 while set
+     - Kept. No receive event after increment cycle c + 1 while set, except
+       bit 10 of the PRBS checker
    * - STATUS
      - 0
      - From c + 2, TX_CHAN is TX_CFG.CHAN (kept when it is 3) and
@@ -1629,8 +1717,10 @@ completes, so the path is in reset from c + 1 to c'.
        MODE_MISMATCH, W_IN_USE, RX_CHAN and OUT_ADJUSTING are 0
    * - Counters
      - 0
-     - Kept. No fill word or drop is counted while set
-     - Kept. No receive event is counted while set, but PRBS_ERR still counts
+     - Kept. No fill word or drop after increment cycle c + 1 is counted
+       while set
+     - Kept. No receive event after increment cycle c + 1 is counted while
+       set, but PRBS_ERR still counts
    * - PRE_FEC
      - 0
      - Kept
@@ -1639,4 +1729,5 @@ completes, so the path is in reset from c + 1 to c'.
      - 0
      - Kept. A count taken for a frame that the reset keeps from being sent
        returns to it
-     - Kept. It goes on adding, but no frame finishes output while set
+     - Kept. It goes on adding, but no frame finishes output after c + 1
+       while set
