@@ -732,6 +732,10 @@ therefore leaves at the steady-state latency.
    * - Closing store
      - A small store for flips of the closing block that the queues cannot
        take, applied when the block is output
+   * - Due cycle
+     - The first cycle in which a closed block can be output. A block that
+       is due after the previous frame ends waits for it (a pause), and a
+       block that starts after its due cycle is output in catch-up
 
 Registers
 =========
