@@ -692,9 +692,9 @@ B_t. L(t) is the cycle in which ``rx_line_data`` carries the first bit of its
 marker (section Counter and interrupt timing). Epoch m of the decoder starts
 in cycle E_m = L(m) for m >= 2, and epoch 1 starts in L(1) + 8 with the first
 syndrome of B_1. Output frame f is block B_f, and row pair k of it leaves the
-decoder in D(f, k) = R_f(k) + 6, where R_f(k) is its read cycle in the output
-timing section. With W unchanged since the lock, the first output frame, B_1,
-therefore leaves at the steady-state latency.
+decoder in D(f, k), the cycle in which the output timing section puts it on
+``window_deframer_word``. With W unchanged since the lock, the first output
+frame, B_1, therefore leaves at the steady-state latency.
 
 .. list-table:: Terms of the decoding schedule
    :header-rows: 1
@@ -706,8 +706,9 @@ therefore leaves at the steady-state latency.
      - The 640 codewords that join block B_(t-1) to B_t (section Component
        code)
    * - Effective window
-     - w_m, the number of sets decoded in epoch m. It grows by one per epoch
-       up to the W taken in E_m, and falls to a lower W at once
+     - w_m, the window of epoch m in blocks (section Epochs and slots). It
+       grows by one per epoch up to the W taken in E_m, and falls to a lower
+       W at once
    * - Slot
      - The part of an epoch in which the lanes decode one set. It begins with
        its issue cycles
