@@ -18,7 +18,8 @@ Ports
 
 All ports are synchronous to ``clk`` and sampled on its rising edge. The
 reset column gives the value of an output while ``rst_n`` holds the block in
-reset. Section Resets gives when each output starts after the release.
+reset. The block leaves reset in cycle R, and section Resets gives R and when
+each output starts after it.
 
 .. list-table::
    :header-rows: 1
@@ -308,7 +309,10 @@ In the 34-bit vector S1 is bits 10:0, S3 bits 21:11, S5 bits 32:22 and P bit
 
 The transmitter takes B_(-1) as all zeros after its reset, so the first frame
 after a transmit reset is a valid codeword set on its own. With transmit FEC
-bypass the parity columns are sent as zeros.
+bypass the parity columns are sent as zeros. Otherwise the parity of frame f
+covers B_(f-1) as the encoder formed it for frame f - 1: with zero parity
+columns when that frame was sent in bypass, and also when the line PRBS
+generator or line loopback kept that frame off the line.
 
 Channelization
 ==============
@@ -393,12 +397,21 @@ cycles. Slot j of a frame starts in line word k(j) = floor((3,840 + 1,280 j)
 / 1,212), so if T(f) is the cycle in which ``tx_line_data`` carries word 0 of
 frame f, slot j leaves its FIFO in cycle T(f) + k(j) - L_TX. It takes the
 oldest word of its channel that was accepted before that cycle. A word
-accepted in cycle c can leave its FIFO in cycle c + 1 at the earliest.
+accepted in cycle a can leave its FIFO in cycle a + 1 at the earliest.
 
 Channel activity, the flush at a switch and the drop of inactive words all
 change in the cycle in which slot 0 of the frame leaves its FIFO, before
 that slot is taken. A word accepted in that cycle is judged by the new
 activity.
+
+After a reset the activity of frame 0 holds from the first cycle in which
+``s_client_tready`` can be high (R + 1 after ``rst_n``, c' + 2 after
+TX_SRST, section Resets), so every word accepted before slot 0 of frame 0 is
+judged by the channelization of frame 0. After TX_SRST that is the
+TX_CFG.CHAN value held in cycle c', which is the transmit boundary of frame 0
+(section Shadow copies), or the channelization in use before when that value
+is 3. A CHAN write during the reset therefore applies to frame 0, and a word
+for a channel that frame 0 does not carry is dropped and counted from c' + 2.
 
 .. list-table:: Transmit timing constants
    :header-rows: 1
@@ -425,7 +438,10 @@ accepted before cycle T(f) - L_GCC and not yet sent, up to 256, in order, and
 sets the GCC count. ``s_gcc_tready`` is low in a cycle that starts with 256
 bytes not yet assigned to a frame, also when the snapshot of the next frame
 takes bytes in that cycle, and while the transmit path is in reset or has not
-yet started after it. No byte is lost or repeated outside a transmit reset.
+yet started after it. A frame takes its snapshot whether or not it reaches
+the line, so the bytes of a frame that the line PRBS generator or line
+loopback replaces are lost, as are its client words. No byte is lost or
+repeated otherwise, outside a transmit reset.
 
 Line stage
 ----------
@@ -441,7 +457,10 @@ The PRBS checker looks at ``rx_line_data`` as it arrives, without alignment.
 For each received bit r(n) it predicts r(n - 28) XOR r(n - 31) and counts a
 mismatch as one error. A single line error therefore counts three times once
 the checker has seen 31 bits. The checker counts the words that arrive while
-the PRBS_CHK_EN value in use is one, as section Shadow copies gives.
+the PRBS_CHK_EN value in use is one, as section Shadow copies gives. It
+predicts the first word it counts from the last 31 bits of the word before it
+on ``rx_line_data``, so it keeps no history across a disable, RX_SRST or
+``rst_n``, and a clean PRBS31 stream gives no error from the first word.
 
 The line stage takes its transmit settings (PRBS_GEN_EN, LINE_LOOPBACK,
 ERR_RATIO_EN, ERR_GAP, ERR_BURST_EN and ERR_BURST) when it sends word 0 of a
@@ -451,16 +470,21 @@ Error insertion flips transmitted bits after the PRBS generator and the
 encoder. With ERR_RATIO_EN set, the last bit of every group of G consecutive
 line bits is flipped, where G is the value of ERR_GAP in use. Groups are
 counted from bit 0 of word 0 of the frame in which ERR_RATIO_EN was switched
-on or the G in use changed, and run on across frames. With ERR_BURST_EN set,
-bits POS .. min(POS + LEN, 1280) - 1 of line word WORD of every transmitted
-frame are flipped. Both can run at once, in which case a bit in both is
-flipped once.
+on or the G in use changed, and run on across frames. The G in use is the
+limited value, so a write of 50 over a G of 100 restarts nothing. With
+ERR_BURST_EN set, bits POS .. min(POS + LEN, 1280) - 1 of line word WORD of
+every transmitted frame are flipped. Both can run at once, in which case a bit
+in both is flipped once.
 
 Line loopback drives ``tx_line_data`` from ``rx_line_data``, unchanged, two
-cycles later. The transmit path keeps running behind it, so its FIFOs drain
-and count underruns as before. Client loopback drives ``m_client`` from the
-transmit slot stream, each slot's word with its channel as ``tdest`` and
-``tuser`` low, one cycle after the word leaves its FIFO, so slot j of
+cycles later. It takes priority over the PRBS generator, and no error is
+inserted into the looped words. The transmit path keeps running behind it, so
+its FIFOs drain and count underruns as before, and a PRBS generator or error
+insertion in use advances with every word as if its words were sent.
+
+Client loopback drives ``m_client`` from the transmit slot stream, each
+slot's word with its channel as ``tdest`` and ``tuser`` low, one cycle after
+the word leaves its FIFO, so slot j of
 transmit frame f is on ``m_client`` in cycle T(f) + k(j) - L_TX + 1. A fill
 word is looped like a client word, and ``m_client_tvalid`` is low in every
 looped cycle that follows no slot exit. The decoded receive output is then
@@ -470,8 +494,18 @@ receiver.
 Receive path
 ============
 
-The aligner searches ``rx_line_data`` for the marker at every bit offset. A
-candidate is accepted when its Hamming distance to the marker is at most T.
+The aligner searches ``rx_line_data`` for the marker at every bit offset. The
+marker of a frame lies at offset o (0..1,279) of a word when its bit i is bit
+o + i of that word, or bit o + i - 1,280 of the next word for o + i > 1,279.
+In hunt the aligner searches every received word once, as a window of its
+1,280 offsets. An offset of a window is a candidate when at least 8 of the 16
+eight-bit chunks of the marker (marker bits 8i .. 8i + 7) match exactly, so
+every offset within a Hamming distance of 8 is a candidate. Only the lowest
+candidate of a window is compared with T, and it is a hit when its distance
+to the marker is at most T. A window whose lowest candidate fails therefore
+gives no hit, even when a higher candidate would pass. Outside hunt the
+aligner checks only the expected marker, at offset o every 320 words, and the
+marker is good when its distance is at most T and bad otherwise.
 
 .. list-table:: Aligner states
    :header-rows: 1
@@ -480,23 +514,30 @@ candidate is accepted when its Hamming distance to the marker is at most T.
      - Event
      - Next state
    * - Hunt
-     - Marker found at offset o
+     - Hit at offset o
      - Presync, expecting the marker 320 words later at o
    * - Presync
-     - Good marker, N_LOCK good markers in a row counting the first
-     - Sync
+     - Good marker that makes N_LOCK good markers in a row, counting the hit
+     - Sync (lock)
    * - Presync
      - Bad marker
      - Hunt
    * - Sync
-     - Bad marker
+     - Bad marker, N_LOSS of one
+     - Hunt, loss of frame
+   * - Sync
+     - Bad marker, N_LOSS above one
      - Loss
    * - Loss
      - Good marker
      - Sync
    * - Loss
-     - N_LOSS bad markers in a row
+     - Bad marker that makes N_LOSS bad markers in a row, counting the one
+       that left sync
      - Hunt, loss of frame
+
+A lock is an entry into sync from presync. A return from loss to sync is not
+a lock: the decoder keeps running, and no block primes it again.
 
 No port accepts a transfer while the logic behind it is in reset, so line bits
 that reach the aligner while the receive path is held in reset by ``rst_n`` or
@@ -508,17 +549,15 @@ is the cycle in which the CTRL write that clears RX_SRST completes, or the
 cycle before the block leaves reset after ``rst_n``. A marker in earlier
 words is ignored even if its last bits arrive after the release.
 
-With N_LOSS of one, a bad marker in sync returns to hunt at once and declares
-loss of frame. Only the lowest candidate offset of a window is checked, so a
-window whose lowest candidate fails gives no hit. The aligner latency, from
-the cycle in which ``rx_line_data`` carries the first bit of a row pair to the
-cycle in which the aligned row pair leaves the aligner, is 5 cycles.
+The aligner latency, from the cycle in which ``rx_line_data`` carries the
+first bit of a row pair to the cycle in which the aligned row pair leaves the
+aligner, is 5 cycles.
 
 The receiver is in frame in sync and loss. The aligner enters loss of frame
 when it goes from loss to hunt, or from sync to hunt with N_LOSS of one, and
 it stays in loss of frame through hunt and presync until it reaches sync
 again. A return to hunt by RX_SRST is not a loss of frame. The first block
-after the aligner enters sync only primes the decoder and is never output.
+after a lock only primes the decoder and is never output.
 Output starts with the next block and stops when the aligner leaves sync and
 loss. With the default thresholds the aligner is in sync at the second marker
 it sees.
@@ -530,19 +569,23 @@ and is the same for every word at the same frame position once any pause or
 catch-up has finished.
 
 A new W reaches the decoder at the first epoch start after its receive shadow
-loads. On an increase the window grows by one block per frame and the output
+loads. On an increase the window grows by one block per epoch and the output
 pauses between frames until the latency reaches the new target. On a decrease
-the output catches up: it sends frames back to back with two row pairs in 18
-of their cycles, so the latency falls by 18 cycles per frame and
-``m_client_tvalid`` is high in 300 of every 302 cycles. A change from 6 to 2
-takes 72 frames. No word is lost or repeated, and the latency never exceeds
-the W = 6 figure. STATUS.W_IN_USE gives the window of the running epoch. It is
-0 while the decoder is idle (in reset, out of frame, and during the primer
-block after lock), 1 in the first epoch after lock, and it grows by one per
-epoch up to W. STATUS.OUT_ADJUSTING is set in every cycle of a catch-up frame
-and of a pause, and it is clear from a reset or a loss of frame until the
-first output after the next lock. The architecture document, section Output
-timing, gives the exact recurrence.
+the window shrinks at once, and the output catches up: it sends frames back
+to back, with two row pairs in some of their cycles, until the latency
+reaches the new target. No word is lost or repeated, and the latency never
+exceeds the W = 6 figure. Section Decoding schedule gives the cycle of every
+output row pair, and the output timing section it names works through a
+change from 6 to 2.
+
+STATUS.W_IN_USE shows the effective window of the running epoch, which grows
+by one per epoch after a lock or an increase of W and falls to the new W in
+the first epoch of a decrease, while the output still catches up. It is 0
+while the decoder is idle (in reset, out of frame, and during the primer
+block after a lock) and 1 in the first epoch after a lock. STATUS.OUT_ADJUSTING
+is set in every cycle of a catch-up frame and of a pause, and it is clear
+from a reset or a loss of frame until the first output after the next lock.
+Section Status, counters and interrupts gives the cycles of both.
 
 ``m_client_tuser`` is high on every word of a frame whose codeword set still
 held a nonzero syndrome after its last decode. The uncorrectable count of the
@@ -551,15 +594,27 @@ from the closing store (architecture document, section Closing flips) is
 always counted, even when the flip corrected its last error, because the
 store does not update the row's syndrome. A corrected frame can therefore be
 marked and counted, but a store flip that was a miscorrection is never left
-unmarked. The count goes to UNCORR and to the BEI sum when the frame finishes
-output, and RX_FRAMES counts the frame at the same time. A frame cut short by
-loss of frame or RX_SRST is not counted. Loss of frame declared at the marker
-of line frame m flushes the decoder in cycle L(m) + 8, so a frame with D(g, 319) <= L(m) + 7 finishes output and is
-counted, and the frame after it is cut short. The BEI field of a received frame is taken
-when its row pair 0 is output. BEI_ACC adds it and IRQ_STATUS bit 8 is set
-for a nonzero value, also for a frame that is cut short later.
-With receive FEC bypass the receiver still decodes and counts, and it outputs
-the received data uncorrected.
+unmarked.
+
+An output frame is a frame whose row pair 0 leaves the decoder, and it
+finishes output when its row pair 319 leaves the decoder, in cycle D(f, 319)
+(section Counter and interrupt timing). This holds under client loopback as
+well, although ``m_client`` then does not carry the decoded frames. The count
+goes to UNCORR and to the BEI sum when the frame finishes output, and
+RX_FRAMES counts the frame at the same time. A frame cut short by loss of
+frame or RX_SRST is not counted. Loss of frame declared at the marker of line
+frame m flushes the decoder in cycle L(m) + 8, so a frame with
+D(g, 319) <= L(m) + 7 finishes output and is counted, and the frame after it
+is cut short. RX_SRST set by a CTRL write that completes in cycle c flushes
+the decoder in cycle c + 1, after the row pair of that cycle has left it, so
+a frame with D(f, 319) <= c + 1 is counted. Because ``m_client`` carries no
+word from c + 1 on, a frame with D(f, 319) in c - 3 .. c + 1 is counted
+although its words due on ``m_client`` from c + 1 on are never delivered.
+
+The BEI field of a received frame is taken when its row pair 0 is output.
+BEI_ACC adds it and IRQ_STATUS bit 8 is set for a nonzero value, also for a
+frame that is cut short later. With receive FEC bypass the receiver still
+decodes and counts, and it outputs the received data uncorrected.
 
 Received GCC bytes are written into a 512-byte FIFO on ``m_gcc`` in order as
 each frame is output, also for a frame with uncorrectable codewords. The 512
@@ -573,23 +628,115 @@ descrambling, overhead capture and byte selection ahead of the FIFO. The rule
 holds for a catch-up frame, whose row pairs 0 and 1 leave the decoder in one
 cycle, and for a frame after a pause. Every frame takes at least 302 cycles,
 so the writes of a frame end before those of the next begin. All bytes of a
-frame are written even when loss of frame cuts the frame short later. RX_SRST
-stops the writes.
+frame are written even when loss of frame cuts the frame short later, as long
+as its row pair 1 is output. A frame whose row pair 1 is not output, because
+the decoder is flushed between D(f, 0) and D(f, 1), writes no byte. RX_SRST
+stops the writes. A byte written into an empty FIFO is offered on ``m_gcc``
+two cycles later, so while ``m_gcc_tready`` is high and the FIFO holds no
+older byte, byte n of frame f is on ``m_gcc`` in cycle D(f, 1) + 6 + n.
 
-The frame counter of every output frame is compared with the counter of the
-previous output frame plus one. Three mismatches in a row declare loss of
-multiframe, and one match clears it. The first frame after lock only sets the
-reference. The comparison is made at the receive boundary B(f) of the frame
-(section Shadow copies), and STATUS.LOMF takes its outcome in cycle B(f) + 2.
+The frame counter of every output frame, all 32 bits, is compared with the
+counter of the previous output frame plus one, modulo 2^32. Three mismatches
+in a row declare loss of multiframe, and one match clears it. The comparison
+is made at the receive boundary B(f) of the frame (section Shadow copies), and
+STATUS.LOMF takes its outcome in cycle B(f) + 2. The multiframe state does
+not outlive a loss of frame. When the receiver goes out of frame, or RX_SRST
+is set, the reference and the count of mismatches are dropped and
+STATUS.LOMF clears (in L(m) + 6 for loss of frame declared at the marker of
+line frame m), so it stays zero through hunt and presync. The first frame
+output after the next lock only sets the reference. A return from loss to
+sync keeps the reference.
 
-``m_client_tdest`` of a slot follows the channelization decided for its frame
-at word 3, and ``m_client_tuser`` is the flag of the frame that holds the
-slot's last bit. A frame cut short by loss of frame or a reset never delivers
-its incomplete slot.
+``m_client_tdest`` of slot j of output frame f is j mod N, where N follows
+from the channelization that the receiver decides for frame f from its own
+mode ID and the ones before it (section Channelization). The decision is made
+when row pair 0 of the frame reaches the deframer, before any slot of the
+frame is output, and STATUS.RX_CHAN shows it. ``m_client_tuser`` of a slot is
+the flag of its frame. A frame cut short by loss of frame or a reset never
+delivers its incomplete slot.
 
 A received FEC_BYPASS flag different from the RX_CFG.FEC_BYPASS value that
 the receiver uses for that frame sets STATUS.MODE_MISMATCH for that frame and
-raises its interrupt.
+raises its interrupt (table STATUS timing).
+
+Decoding schedule
+-----------------
+
+The decoder corrects the received blocks over a window of W blocks with
+parallel lanes, and the architecture document fixes its schedule to the cycle.
+These sections of its chapter Receive decoding core are part of this
+specification: Numbering, Epochs and slots, Lane results, Acceptance and
+queues with its subsections, Block state and retirement, Window changes and
+loss of frame, Closing store, Output merge, Output timing and Invariants.
+Together they give every corrected bit, every DEFERRED count, the
+uncorrectable count and ``m_client_tuser`` of every frame, and the cycle of
+every output row pair. Their signal names label steps inside the block and are
+not ports, and their notes on how the logic is built (registered copies of the
+flush, synthesis) change nothing at the ports.
+
+A lane decodes the 34-bit syndrome of its codeword (section Component code)
+within the bounded distance and then applies the overall parity. It takes the
+set of at most three distinct exponents e in 0..2,046 whose terms
+(alpha^e, alpha^(3e), alpha^(5e)) add up to S1, S3 and S5. Such a set is
+unique when it exists. The lane fails and returns no flip when there is none
+or when an exponent of it is above 1,278, outside the shortened code.
+Otherwise the flips are the positions 1278 - e of the set, and position 1,279
+is added when P differs from the parity of their number. When the set already
+holds three exponents and P differs, the lane fails instead. A syndrome of
+zero therefore gives no flip, and one that is zero but for P flips position
+1,279 alone.
+
+After each lock the line frames are numbered from the primer, line frame 0,
+whose marker brought the aligner into sync, and line frame t carries block
+B_t. L(t) is the cycle in which ``rx_line_data`` carries the first bit of its
+marker (section Counter and interrupt timing). Epoch m of the decoder starts
+in cycle E_m = L(m) for m >= 2, and epoch 1 starts in L(1) + 8 with the first
+syndrome of B_1. Output frame f is block B_f, and row pair k of it leaves the
+decoder in D(f, k), the cycle in which the output timing section puts it on
+``window_deframer_word``. With W unchanged since the lock, the first output
+frame, B_1, therefore leaves at the steady-state latency.
+
+.. list-table:: Terms of the decoding schedule
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Term
+     - Meaning
+   * - Set t
+     - The 640 codewords that join block B_(t-1) to B_t (section Component
+       code)
+   * - Effective window
+     - w_m, the window of epoch m in blocks (section Epochs and slots). It
+       grows by one per epoch up to the W taken in E_m, and falls to a lower
+       W at once
+   * - Slot
+     - The part of an epoch in which the lanes decode one set. It begins with
+       its issue cycles
+   * - Lane
+     - One of the decoders that work side by side. In each issue cycle every
+       lane reads the syndrome of one codeword of the slot's set and returns
+       up to three bit flips
+   * - Acceptance cycle
+     - The cycle A of section Counter and interrupt timing, a fixed number of
+       cycles after an issue cycle, in which every flip of that issue cycle is
+       accepted into the correction queues, kept in the closing store or
+       deferred
+   * - Deferred flip
+     - A flip into a block that is still open which neither the queues nor
+       the closing store take in its acceptance cycle. It stays in the
+       syndrome of its codeword, so a later decode of the set can find it
+       again unless the block has closed by then. DEFERRED counts each lane
+       that has at least one deferred flip once per acceptance cycle
+   * - Closing
+     - B_t closes at the end of slot 0 of one epoch. It takes no flip after
+       that, and its flag and uncorrectable count are then fixed
+   * - Closing store
+     - A small store for flips of the closing block that the queues cannot
+       take, applied when the block is output
+   * - Due cycle
+     - The first cycle in which a closed block can be output. A block that
+       is due after the previous frame ends waits for it (a pause), and a
+       block that starts after its due cycle is output in catch-up
 
 Registers
 =========
@@ -598,10 +745,13 @@ Registers are 32 bits at word-aligned byte addresses. A read or write acts in
 the cycle that completes it (``psel``, ``penable`` and ``pready`` high). The
 address is decoded in that cycle, and ``paddr`` and ``pwrite`` must be held
 from setup to completion as APB4 requires. A read returns the value that the
-register holds at the start of that cycle, so a change in the same cycle is
-seen by the next read. ``prdata`` is zero outside the completing cycle of a
-read of a mapped address. Writes honour ``pstrb`` byte by byte. Reads of
-reserved bits return zero, and writes to them are ignored.
+register holds at the start of that cycle, so a write or event in the same
+cycle is seen by the next read. In this document the value of a register or
+field in cycle n is the value that a read in cycle n returns, and a value
+changes (rises, falls, is set or cleared) in cycle n when a read in cycle n
+is the first to return the new value. ``prdata`` is zero outside the
+completing cycle of a read of a mapped address. Writes honour ``pstrb`` byte
+by byte. Reads of reserved bits return zero, and writes to them are ignored.
 
 Every address that is not in the table below is unmapped, which includes
 0x02C, 0x058, 0x05C, 0x080 to 0xFFC and every address with ``paddr[1:0]`` not
@@ -691,13 +841,13 @@ the counter.
      - RC
      - none
      - 0
-     - Corrected ones (received one, output zero)
+     - Received ones that the decoder flips
    * - 0x034
      - CORR_ZEROS
      - RC
      - none
      - 0
-     - Corrected zeros (received zero, output one)
+     - Received zeros that the decoder flips
    * - 0x038
      - UNCORR
      - RC
@@ -1032,20 +1182,34 @@ limit applies to the value the logic uses.
 Shadow copies
 -------------
 
-Every configuration register except CTRL has a shadow copy for each path that
-uses it. A write goes to the register at once and is read back at once. It
-reaches the logic when the shadow of its path loads, and the shadow then takes
-the value the register holds. CTRL and IRQ_MASK act from the cycle after their
-write. TX_CFG.CHAN is not shadowed and is read by the transmitter at its frame
-boundary, as section Channelization describes. While a path is in reset, and
+Every configuration field has a shadow copy for each path that uses it,
+except the fields below. A write goes to the register at once and is read
+back at once. It reaches the logic when the shadow of its path loads, and the
+shadow then takes the value the register holds. While a path is in reset, and
 for the receive path also while it is out of frame, its shadow loads in every
 cycle, so a write that completes in cycle c is in use from cycle c + 2.
+
+.. list-table:: Fields without a shadow
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - In use
+   * - CTRL.TX_SRST, CTRL.RX_SRST
+     - From the cycle after the write completes (section Resets)
+   * - IRQ_MASK
+     - From the cycle after the write completes, on ``irq`` as well
+   * - TX_CFG.CHAN
+     - Read by the transmitter in the cycles in which the transmit shadow
+       loads (its frame boundary and every cycle of a transmit reset), so a
+       write is in use with the same delay as a shadowed transmit field. A
+       write during an announcement waits as section Channelization gives
 
 The transmit shadow loads at the transmit boundary of frame f, cycle
 T(f) - L_CFG. A transmit write that completes before that cycle applies from
 frame f on, and one that completes in it or later applies from frame f + 1.
-STATUS.TX_CHAN and STATUS.TX_ANNOUNCING take the values of frame f in cycle
-T(f) - 11.
+After TX_SRST the boundary of frame 0 is the last cycle of the reset, c'
+(section Resets).
 
 The receive shadow loads at the receive boundary of frame f, the cycle in
 which the deframer starts the frame. That is 2 cycles after the decoder
@@ -1072,24 +1236,72 @@ loaded there takes effect as the table gives.
        or decoded as a whole
    * - PRBS_CHK_EN
      - For the words on ``rx_line_data`` from cycle B + 1
-   * - T, N_LOCK, N_LOSS
+   * - ALIGN_CFG.T, N_LOCK, N_LOSS
      - From the next marker that the aligner judges
 
 Status, counters and interrupts
 -------------------------------
 
-STATUS.LOF is set on entry into loss of frame and cleared when the aligner
-reaches sync or by RX_SRST. STATUS.MODE_MISMATCH is set by a mismatching frame
-and cleared at the receive boundary of the next frame, when the receiver is
-out of frame, or by RX_SRST. PRE_FEC sums the corrected ones and zeros of the
-output frames in runs of 64, from the first output frame after lock. A run is
-complete at the receive boundary of the frame after its 64th frame, and it
-replaces the value there. A run cut short by loss of frame or a receive reset
-is dropped, and PRE_FEC keeps the last completed run. This includes a run
-whose 64 frames have all been output when loss of frame is declared or RX_SRST
-is set before that boundary, for example while the output pauses after an
-increase of W. The next run starts with the first output frame after the next
-lock. PRE_FEC is not cleared by a read.
+The STATUS fields change in the cycles of the table. L(m), B(f) and D(f, k)
+are the receive event cycles of section Counter and interrupt timing, and
+T(f) is the cycle of word 0 of transmit frame f (section Transmit path).
+Section Resets gives the fields under a reset.
+
+.. list-table:: STATUS timing
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Changes in
+   * - ALIGN_STATE
+     - L(m) + 5 when the marker of line frame m, checked at the expected
+       offset, changes the state. L(m) + 7 when a hit in the window of the
+       word that carries that marker ends hunt
+   * - IN_FRAME
+     - With ALIGN_STATE, as section Counter and interrupt timing gives
+   * - LOF
+     - Set in L(m) + 6 when the marker of line frame m declares loss of
+       frame. Cleared with ALIGN_STATE when the aligner reaches sync
+   * - LOMF
+     - As section Receive path gives
+   * - RX_BDI
+     - B(f) + 2, to the BDI of output frame f. Zero from L(m) + 6 when the
+       marker of line frame m takes the receiver out of frame
+   * - MODE_MISMATCH
+     - Set in B(f) + 3 by a mismatching output frame f, and cleared in
+       B(f + 1) + 1, when the next frame starts. Between two mismatching
+       frames it therefore reads zero in B(f + 1) + 1 and B(f + 1) + 2.
+       Cleared in L(m) + 6 when the receiver goes out of frame
+   * - W_IN_USE
+     - w_m in L(m) + 1 for epoch m >= 2, and 1 in L(1) + 9 for epoch 1
+       (section Decoding schedule). Zero from the cycle after a flush of the
+       decoder, L(m) + 9 for loss of frame declared at the marker of line
+       frame m
+   * - RX_CHAN
+     - B(f) + 1, to the channelization of output frame f
+   * - TX_CHAN, TX_ANNOUNCING
+     - T(f) - 11, to the values of transmit frame f
+   * - OUT_ADJUSTING
+     - High in D(f, 0) .. D(f, 319) of every frame that catches up, and in
+       every cycle after the first output row pair since a lock in which no
+       row pair leaves the decoder (a pause). Low in every other cycle, from
+       the cycle after a flush of the decoder, and until the first output
+       row pair after a lock
+
+CORR_ONES and CORR_ZEROS count the bits of each output row pair that the
+decoder flips, received ones and received zeros, over all 1,280 bits of the
+row pair: marker, overhead, payload and parity. They count the same flips
+under receive FEC bypass, although the output is then not corrected.
+
+PRE_FEC sums the same counts of the output frames in runs of 64, from the
+first output frame after lock. A run is complete at the receive boundary of
+the frame after its 64th frame, and it replaces the value there. A run cut
+short by loss of frame or a receive reset is dropped, and PRE_FEC keeps the
+last completed run. This includes a run whose 64 frames have all been output
+when loss of frame is declared or RX_SRST is set before that boundary, for
+example while the output pauses after an increase of W. The next run starts
+with the first output frame after the next lock. PRE_FEC is not cleared by a
+read.
 
 Counters are 32 bits, start at zero and saturate at 0xFFFF_FFFF, where they
 stay until read. RC means that a read returns the value and clears the
@@ -1136,8 +1348,11 @@ Counter and interrupt timing
 The counters, PRE_FEC and the interrupt status bits show each event a fixed
 number of cycles after it. The timing table gives the first cycle in which a
 read shows the event, as the read whose access phase falls in that cycle
-returns it. A read in an earlier cycle returns the value before the event. The
-receive events are placed at the ports by the following cycles.
+returns it. A read in an earlier cycle returns the value before the event.
+The cycle before the first read that shows an event is its increment cycle,
+and a counter read or an IRQ_STATUS write in that cycle meets the event as
+section Requests that meet gives. The receive events are placed at the ports
+by the following cycles.
 
 .. list-table:: Receive event cycles
    :header-rows: 1
@@ -1153,12 +1368,12 @@ receive events are placed at the ports by the following cycles.
        copies), and a client word whose last bit is in row pair k is on
        ``m_client`` in D(f, k) + 4. In steady state D(f, k) = D(f, 0) + k, and
        D(f, k) is 320 W + 54 cycles after ``rx_line_data`` carries the first
-       bit of the row pair. Pauses and catch-up follow the architecture
-       document, section Output timing
+       bit of the row pair. Outside steady state D(f, k) follows section
+       Decoding schedule, which also numbers the output frames after a lock
    * - A
-     - Acceptance cycle of issue cycle c (0..39) of slot j in the epoch of line
-       frame m, L(m) + 53 j + c + 8 (architecture document, section Epochs
-       and slots)
+     - Acceptance cycle of issue cycle i (0..39) of decoder slot s in the
+       epoch of line frame m, L(m) + 53 s + i + 8 (section Decoding
+       schedule)
 
 .. list-table:: Counter and interrupt timing
    :header-rows: 1
@@ -1207,8 +1422,8 @@ receive events are placed at the ports by the following cycles.
      - B(f) + 3
    * - PRBS_ERR, bit 10
      - The PRBS checker counts errors in the word on ``rx_line_data`` in
-       cycle n
-     - n + 5
+       cycle x
+     - x + 5
    * - PRE_FEC
      - A run completes at the receive boundary of frame f, the frame after
        its 64th
@@ -1336,8 +1551,13 @@ order is free.
        without one
    * - ``s_client`` word or ``s_gcc`` byte accepted in the cycle a CTRL write
        sets TX_SRST
-     - The word or byte is accepted and then discarded by the reset without a
-       count
+     - A word for an active channel and a GCC byte are accepted and then
+       discarded by the reset without a count. A word for an inactive channel
+       is dropped and counted in TX_DROP, as section Resets gives for every
+       event detected before the reset takes effect
+   * - Fill word sent or FIFO flushed in the cycle a CTRL write sets TX_SRST
+     - Counted in UNDERRUN or TX_DROP, because the slot leaves its FIFO
+       before the reset takes effect
    * - ``s_client`` word for a full FIFO in the cycle a word leaves it
      - The word is not accepted in that cycle, because a word that leaves
        does not make room until the next cycle
@@ -1366,8 +1586,15 @@ order is free.
    * - RX_SRST set while the receiver holds an armed channelization switch
      - The switch is dropped, and RX_CHAN is 1x400G until the first frame
        after the next lock adopts its CUR_CHAN
-   * - Loss of frame decided in the cycle a CTRL write sets RX_SRST
-     - It is counted in LOF_EVENTS and sets IRQ_STATUS bit 5
+   * - Loss of frame declared at a marker judged in the cycle a CTRL write
+       sets RX_SRST, L(m) + 4 = c
+     - It is counted in LOF_EVENTS and sets IRQ_STATUS bit 5, because its
+       increment cycle is c + 1 (section Resets)
+   * - Frame that finishes output close to the cycle c in which a CTRL
+       write sets RX_SRST
+     - A frame with D(f, 319) <= c + 1 is counted, also when some of its
+       words are due on ``m_client`` from c + 1 on and are therefore not
+       delivered (section Receive path)
    * - TX_SRST and RX_SRST set or cleared by one CTRL write
      - Both act in the same cycle, each path as it does alone
    * - ``rst_n`` asserted while a soft reset bit is set
@@ -1377,6 +1604,10 @@ order is free.
        R on the registers at their reset values (section Resets)
    * - ERR_RATIO_EN and ERR_BURST_EN on the same line bit
      - The bit is flipped once
+   * - PRBS_GEN_EN and LINE_LOOPBACK in use for the same frame
+     - Line loopback drives ``tx_line_data``. The PRBS generator and any error
+       insertion advance underneath as if their words were sent (section
+       Line stage)
    * - Receive frame finishes output in the cycle the framer takes BEI
      - Its count goes to the BEI of the next transmit frame sent (section
        Counter and interrupt timing)
@@ -1414,11 +1645,15 @@ a count. The PRBS checker keeps running. After the release the aligner
 searches again as section Receive path describes.
 
 Neither soft reset clears registers or counters, and the APB port is served
-during both. An event that a path detected before a soft reset took effect
-is still counted. The table gives what each reset alone does at the ports
-and registers. In it, c is the cycle in which the CTRL write that sets a soft
-reset bit completes and c' the cycle in which the write that clears it
-completes, so the path is in reset from c + 1 to c'.
+during both. In this section c is the cycle in which the CTRL write that sets
+a soft reset bit completes and c' the cycle in which the write that clears it
+completes, so the path is in reset from c + 1 to c'. An event that a path
+detected before the reset took effect is still counted: the counters and
+IRQ_STATUS take every event of the path whose increment cycle (section
+Counter and interrupt timing) is c + 1 or earlier, which includes every event
+detected in cycle c, and none after it while the reset holds, except those of
+the PRBS checker. The table gives what each reset alone does at the ports and
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -1457,12 +1692,14 @@ completes, so the path is in reset from c + 1 to c'.
      - In client loopback low from c + 2, because no slot leaves a FIFO,
        until the slots of frame 0 start
      - Low from c + 1 to c' + 1, also in client loopback
-   * - ``m_gcc_tvalid``
+   * - ``m_gcc_tvalid``, ``m_gcc_tdata``
      - Low from the assertion
      - Not affected
-     - A byte on the port in cycle c and not taken in c stays valid until
-       taken. No other byte is offered from c + 1 until bytes of a frame
-       output after the next lock arrive
+     - A byte on the port in cycle c and not taken in c stays valid with its
+       data until taken, during the reset and after it, because a byte once
+       offered cannot be withdrawn. Until taken it counts toward the 512
+       bytes of the FIFO. No other byte is offered from c + 1 until bytes of
+       a frame output after the next lock arrive
    * - CTRL
      - 0
      - Not affected
@@ -1473,8 +1710,9 @@ completes, so the path is in reset from c + 1 to c'.
      - Kept. The receive shadow loads every cycle
    * - IRQ_STATUS
      - 0
-     - Kept. No transmit event while set
-     - Kept. No receive event while set, except bit 10 of the PRBS checker
+     - Kept. No transmit event after increment cycle c + 1 while set
+     - Kept. No receive event after increment cycle c + 1 while set, except
+       bit 10 of the PRBS checker
    * - STATUS
      - 0
      - From c + 2, TX_CHAN is TX_CFG.CHAN (kept when it is 3) and
@@ -1483,8 +1721,10 @@ completes, so the path is in reset from c + 1 to c'.
        MODE_MISMATCH, W_IN_USE, RX_CHAN and OUT_ADJUSTING are 0
    * - Counters
      - 0
-     - Kept. No fill word or drop is counted while set
-     - Kept. No receive event is counted while set, but PRBS_ERR still counts
+     - Kept. No fill word or drop after increment cycle c + 1 is counted
+       while set
+     - Kept. No receive event after increment cycle c + 1 is counted while
+       set, but PRBS_ERR still counts
    * - PRE_FEC
      - 0
      - Kept
@@ -1493,4 +1733,5 @@ completes, so the path is in reset from c + 1 to c'.
      - 0
      - Kept. A count taken for a frame that the reset keeps from being sent
        returns to it
-     - Kept. It goes on adding, but no frame finishes output while set
+     - Kept. It goes on adding, but no frame finishes output after c + 1
+       while set
