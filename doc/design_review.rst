@@ -360,7 +360,7 @@ the specification.
    * - BS-4
      - The cycle in which a loss of frame stops the counting was not given, so a frame finishing just after the marker that declares the loss could be counted or not.
      - Ambiguous rule
-     - The decoder is flushed in L(m) + 8, and a frame with D(g, 319) <= L(m) + 7 is counted.
+     - The decoder is flushed in L(m) + 8 after that cycle's row pair has left it, so a frame with D(g, 319) <= L(m) + 8 is counted.
      - ``gl_bei_sum_lof``
    * - BS-5
      - The relation between BEI and UNCORR reads had no window, so a test could not tell a count sent early from one sent late.

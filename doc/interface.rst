@@ -603,9 +603,10 @@ well, although ``m_client`` then does not carry the decoded frames. The count
 goes to UNCORR and to the BEI sum when the frame finishes output, and
 RX_FRAMES counts the frame at the same time. A frame cut short by loss of
 frame or RX_SRST is not counted. Loss of frame declared at the marker of line
-frame m flushes the decoder in cycle L(m) + 8, so a frame with
-D(g, 319) <= L(m) + 7 finishes output and is counted, and the frame after it
-is cut short. RX_SRST set by a CTRL write that completes in cycle c flushes
+frame m flushes the decoder in cycle L(m) + 8, after the row pair of that
+cycle has left it, so a frame with D(g, 319) <= L(m) + 8 finishes output and
+is counted, and the frame after it is cut short. Such a frame can finish
+while STATUS.IN_FRAME is already zero. RX_SRST set by a CTRL write that completes in cycle c flushes
 the decoder in cycle c + 1, after the row pair of that cycle has left it, so
 a frame with D(f, 319) <= c + 1 is counted. Because ``m_client`` carries no
 word from c + 1 on, a frame with D(f, 319) in c - 3 .. c + 1 is counted
