@@ -57,6 +57,7 @@ module acf_top
   slot_word_t                                        client_rx_slot;
   logic         [      CHANNELS-1:0]                 client_ctl_underrun;
   logic         [      CHANNELS-1:0][DROP_INC_W-1:0] client_ctl_drop_count;
+  logic                                              framer_ctl_bei_take;
   logic                                              ctl_framer_bdi;
   logic         [      OH_BEI_W-1:0]                 ctl_framer_bei;
 
@@ -230,6 +231,7 @@ module acf_top
       .client_ctl_underrun(client_ctl_underrun),
       .client_ctl_drop_count(client_ctl_drop_count),
       .line_ctl_prbs_err(line_ctl_prbs_err),
+      .framer_ctl_bei_take(framer_ctl_bei_take),
       .ctl_framer_bdi(ctl_framer_bdi),
       .ctl_framer_bei(ctl_framer_bei)
   );
@@ -262,6 +264,7 @@ module acf_top
       .s_gcc_tready(s_gcc_tready),
       .ctl_framer_bdi(ctl_framer_bdi),
       .ctl_framer_bei(ctl_framer_bei),
+      .framer_ctl_bei_take(framer_ctl_bei_take),
       .framer_encoder_info(framer_encoder_info)
   );
 

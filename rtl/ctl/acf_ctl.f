@@ -9,4 +9,5 @@ rtl/ctl/acf_counters.sv
 rtl/ctl/acf_pre_fec.sv
 rtl/ctl/acf_irq.sv
 rtl/ctl/acf_rx_mon.sv
+rtl/ctl/acf_bei_sum.sv
 rtl/ctl/acf_ctl.sv

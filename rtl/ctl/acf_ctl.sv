@@ -74,6 +74,7 @@ module acf_ctl
     input logic [PRBS_INC_W-1:0]                 line_ctl_prbs_err,
 
     // Backward indications to the framer
+    input  logic                framer_ctl_bei_take,
     output logic                ctl_framer_bdi,
     output logic [OH_BEI_W-1:0] ctl_framer_bei
 );
@@ -203,11 +204,21 @@ module acf_ctl
       .frame_start(deframer_ctl_frame_start),
       .mode_mismatch(deframer_ctl_mode_mismatch),
       .lomf(deframer_ctl_lomf),
-      .uncorr_valid(core_ctl_uncorr_valid),
-      .uncorr_count(core_ctl_uncorr_count),
       .lof(lof),
       .mode_mismatch_status(mode_mismatch_status),
-      .framer_bdi(ctl_framer_bdi),
+      .framer_bdi(ctl_framer_bdi)
+  );
+
+  // Uncorrectable counts not yet sent in BEI
+  acf_bei_sum u_bei_sum (
+      .clk(clk),
+      .rst_n(unit_rst_n),
+      .tx_reset(ctl_tx_srst),
+      .uncorr_valid(core_ctl_uncorr_valid),
+      .uncorr_count(core_ctl_uncorr_count),
+      .bei_take(framer_ctl_bei_take),
+      .prbs_gen_en(tx_shadow.prbs_gen_en),
+      .line_loopback(tx_shadow.line_loopback),
       .framer_bei(ctl_framer_bei)
   );
 

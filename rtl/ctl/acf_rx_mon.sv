@@ -4,31 +4,26 @@ module acf_rx_mon
   import acf_pkg::*;
   import acf_ctl_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              rx_reset,
-    input  align_state_e                      align_state,
-    input  logic                              in_frame,
-    input  logic                              lof_event,
-    input  logic                              frame_start,
-    input  logic                              mode_mismatch,
-    input  logic                              lomf,
-    input  logic                              uncorr_valid,
-    input  logic         [UNCORR_COUNT_W-1:0] uncorr_count,
-    output logic                              lof,
-    output logic                              mode_mismatch_status,
-    output logic                              framer_bdi,
-    output logic         [      OH_BEI_W-1:0] framer_bei
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         rx_reset,
+    input  align_state_e align_state,
+    input  logic         in_frame,
+    input  logic         lof_event,
+    input  logic         frame_start,
+    input  logic         mode_mismatch,
+    input  logic         lomf,
+    output logic         lof,
+    output logic         mode_mismatch_status,
+    output logic         framer_bdi
 );
 
-  logic                lof_q;
-  logic                lof_update;
-  logic                mismatch_q;
-  logic                mismatch_update;
-  logic                out_of_frame;
-  logic                bdi_q;
-  logic [OH_BEI_W-1:0] bei_q;
-  logic                bei_update;
+  logic lof_q;
+  logic lof_update;
+  logic mismatch_q;
+  logic mismatch_update;
+  logic out_of_frame;
+  logic bdi_q;
 
   assign out_of_frame = (align_state == ALIGN_HUNT) | (align_state == ALIGN_PRESYNC);
 
@@ -63,21 +58,8 @@ module acf_rx_mon
     end
   end
 
-  // Return the uncorrectable count of the last frame output
-  // The count has fewer bits than BEI and cannot reach the 65,535 limit.
-  assign bei_update = uncorr_valid | ~in_frame | rx_reset;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bei_q <= '0;
-    end else if (bei_update) begin
-      bei_q <= (in_frame & ~rx_reset) ? OH_BEI_W'(uncorr_count) : '0;
-    end
-  end
-
   assign lof                  = lof_q && (align_state != ALIGN_SYNC);
   assign mode_mismatch_status = mismatch_q;
   assign framer_bdi           = bdi_q;
-  assign framer_bei           = bei_q;
 
 endmodule

@@ -13,6 +13,7 @@ module acf_tx_framer
     output logic                      s_gcc_tready,
     input  logic                      ctl_framer_bdi,
     input  logic     [  OH_BEI_W-1:0] ctl_framer_bei,
+    output logic                      framer_ctl_bei_take,
     output tx_info_t                  framer_encoder_info
 );
 
@@ -93,6 +94,15 @@ module acf_tx_framer
       frame_counter_q1 <= frame_counter_q;
       bdi_q1 <= ctl_framer_bdi;
       bei_q1 <= ctl_framer_bei;
+    end
+  end
+
+  // Mark the BEI take for the control unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framer_ctl_bei_take <= 1'b0;
+    end else begin
+      framer_ctl_bei_take <= frame_start;
     end
   end
 
