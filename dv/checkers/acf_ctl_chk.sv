@@ -4,47 +4,57 @@ module acf_ctl_chk
   import acf_pkg::*;
   import acf_ctl_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic         [   APB_ADDR_W-1:0] paddr,
-    input logic                             psel,
-    input logic                             penable,
-    input logic                             pwrite,
-    input logic         [   APB_DATA_W-1:0] prdata,
-    input logic                             pready,
-    input logic                             pslverr,
-    input logic                             irq,
-    input logic         [        IRQ_W-1:0] irq_status,
-    input logic         [        IRQ_W-1:0] irq_mask,
-    input logic                             ctl_tx_srst,
-    input logic                             ctl_rx_srst,
-    input logic                             ctl_rx_srst_next,
-    input logic                             client_ctl_frame_end,
-    input tx_mode_t                         ctl_client_mode,
-    input logic                             ctl_line_prbs_gen_en,
-    input logic                             ctl_line_err_ratio_en,
-    input logic         [    ERR_GAP_W-1:0] ctl_line_err_gap,
-    input logic                             ctl_line_err_burst_en,
-    input logic         [  BURST_POS_W-1:0] ctl_line_burst_pos,
-    input logic         [  BURST_POS_W-1:0] ctl_line_burst_len,
-    input logic         [   WORD_IDX_W-1:0] ctl_line_burst_word,
-    input logic                             ctl_line_loopback,
-    input align_state_e                     align_ctl_state,
-    input logic                             align_ctl_in_frame,
-    input logic                             deframer_ctl_frame_start,
-    input logic                             deframer_ctl_lomf,
-    input logic         [ALIGN_FIELD_W-1:0] ctl_align_limit,
-    input logic         [ALIGN_FIELD_W-1:0] ctl_align_n_lock,
-    input logic         [ALIGN_FIELD_W-1:0] ctl_align_n_loss,
-    input logic         [          W_W-1:0] ctl_core_w,
-    input logic         [          W_W-1:0] ctl_core_w_next,
-    input logic                             ctl_window_fec_bypass,
-    input logic                             ctl_deframer_fec_bypass,
-    input logic                             ctl_line_prbs_chk_en,
-    input logic                             ctl_client_loopback,
-    input logic                             ctl_framer_bdi,
-    input logic         [     OH_BEI_W-1:0] ctl_framer_bei
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic         [    APB_ADDR_W-1:0] paddr,
+    input logic                              psel,
+    input logic                              penable,
+    input logic                              pwrite,
+    input logic         [    APB_DATA_W-1:0] prdata,
+    input logic                              pready,
+    input logic                              pslverr,
+    input logic                              irq,
+    input logic         [         IRQ_W-1:0] irq_status,
+    input logic         [         IRQ_W-1:0] irq_mask,
+    input logic                              ctl_tx_srst,
+    input logic                              ctl_rx_srst,
+    input logic                              ctl_rx_srst_next,
+    input logic                              client_ctl_frame_end,
+    input tx_mode_t                          ctl_client_mode,
+    input logic                              ctl_line_prbs_gen_en,
+    input logic                              ctl_line_err_ratio_en,
+    input logic         [     ERR_GAP_W-1:0] ctl_line_err_gap,
+    input logic                              ctl_line_err_burst_en,
+    input logic         [   BURST_POS_W-1:0] ctl_line_burst_pos,
+    input logic         [   BURST_POS_W-1:0] ctl_line_burst_len,
+    input logic         [    WORD_IDX_W-1:0] ctl_line_burst_word,
+    input logic                              ctl_line_loopback,
+    input align_state_e                      align_ctl_state,
+    input logic                              align_ctl_in_frame,
+    input logic                              deframer_ctl_frame_start,
+    input logic                              deframer_ctl_lomf,
+    input logic         [ ALIGN_FIELD_W-1:0] ctl_align_limit,
+    input logic         [ ALIGN_FIELD_W-1:0] ctl_align_n_lock,
+    input logic         [ ALIGN_FIELD_W-1:0] ctl_align_n_loss,
+    input logic         [           W_W-1:0] ctl_core_w,
+    input logic         [           W_W-1:0] ctl_core_w_next,
+    input logic                              ctl_window_fec_bypass,
+    input logic                              ctl_deframer_fec_bypass,
+    input logic                              ctl_line_prbs_chk_en,
+    input logic                              ctl_client_loopback,
+    input logic                              core_ctl_uncorr_valid,
+    input logic         [UNCORR_COUNT_W-1:0] core_ctl_uncorr_count,
+    input logic                              framer_ctl_bei_take,
+    input logic                              ctl_framer_bdi,
+    input logic         [      OH_BEI_W-1:0] ctl_framer_bei
 );
+
+  // The take marker follows the take in T(f) - 7, so word 0 of the frame is on
+  // the line six cycles after it, and the line stage takes the settings for
+  // the frame four cycles after it
+  localparam int BEI_LAST_AGE = 6;
+  localparam int BEI_SETTINGS_AGE = 4;
+  localparam longint BEI_MAX = 65535;
 
   logic                          access;
   logic                          tx_boundary;
@@ -102,6 +112,65 @@ module acf_ctl_chk
     ctl_line_prbs_chk_en,
     ctl_client_loopback
   };
+
+  // Model of the BEI sum, kept as plain counts and saturated only when compared
+  longint                bei_count;
+  longint                bei_unsent_q;
+  longint                bei_added_q;
+  longint                bei_taken;
+  longint                bei_taken_q;
+  longint                bei_returned;
+  int                    bei_age;
+  int                    bei_age_q;
+  logic                  bei_flying;
+  logic                  bei_flying_q;
+  logic                  bei_blocked;
+  logic                  bei_blocked_q;
+  logic                  bei_frame_end;
+  logic   [OH_BEI_W-1:0] bei_model;
+  logic   [OH_BEI_W-1:0] bei_taken_sum;
+  logic                  bei_reset_seen;
+  logic                  bei_reset_seen_q;
+
+  function automatic logic [OH_BEI_W-1:0] bei_saturate(input longint value);
+    return value > BEI_MAX ? OH_BEI_W'(BEI_MAX) : OH_BEI_W'(value);
+  endfunction
+
+  // Follow each taken frame to its word 0 and decide whether it is sent
+  always_comb begin
+    bei_count = core_ctl_uncorr_valid ? longint'(core_ctl_uncorr_count) : 0;
+    bei_flying = framer_ctl_bei_take || bei_flying_q;
+    bei_age = framer_ctl_bei_take ? 0 : bei_age_q;
+    bei_taken = framer_ctl_bei_take ? bei_unsent_q - bei_added_q : bei_taken_q;
+    bei_blocked = bei_flying && ((bei_blocked_q && !framer_ctl_bei_take) || ctl_tx_srst ||
+        (bei_age == BEI_SETTINGS_AGE && (ctl_line_prbs_gen_en || ctl_line_loopback)));
+    bei_reset_seen = bei_flying && ((bei_reset_seen_q && !framer_ctl_bei_take) || ctl_tx_srst);
+    bei_frame_end = bei_flying && bei_age == BEI_LAST_AGE;
+    bei_returned = (bei_frame_end && bei_blocked) ? bei_taken : 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bei_unsent_q     <= 0;
+      bei_added_q      <= 0;
+      bei_taken_q      <= 0;
+      bei_age_q        <= 0;
+      bei_flying_q     <= 1'b0;
+      bei_blocked_q    <= 1'b0;
+      bei_reset_seen_q <= 1'b0;
+    end else begin
+      bei_unsent_q <= (framer_ctl_bei_take ? bei_added_q : bei_unsent_q) + bei_count + bei_returned;
+      bei_added_q <= bei_count + bei_returned;
+      bei_taken_q <= bei_taken;
+      bei_age_q <= bei_flying ? bei_age + 1 : 0;
+      bei_flying_q <= bei_flying && !bei_frame_end;
+      bei_blocked_q <= bei_blocked;
+      bei_reset_seen_q <= bei_reset_seen;
+    end
+  end
+
+  assign bei_model = bei_saturate(bei_unsent_q);
+  assign bei_taken_sum = bei_saturate(bei_taken);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -197,8 +266,44 @@ module acf_ctl_chk
   a_framer_bdi :
   assert property (##1 ctl_framer_bdi == $past(bdi_cause));
 
-  a_framer_bei_out_of_frame :
-  assert property (!align_ctl_in_frame || ctl_rx_srst |=> ctl_framer_bei == '0);
+  // BEI sum and its take
+  a_bei_take_outside_reset :
+  assert property (framer_ctl_bei_take |-> !$past(ctl_tx_srst) && !$past(ctl_tx_srst, 2));
+
+  a_bei_take_one_in_flight :
+  assert property (framer_ctl_bei_take |-> !bei_flying_q);
+
+  a_bei_sum_drops_at_take :
+  assert property (ctl_framer_bei < $past(ctl_framer_bei) |-> $past(framer_ctl_bei_take));
+
+  a_bei_sum_saturates :
+  assert property (!framer_ctl_bei_take && (longint'(ctl_framer_bei) + bei_count > BEI_MAX)
+                   |=> ctl_framer_bei == '1);
+
+  a_bei_sum_model :
+  assert property (!bei_flying_q |-> ctl_framer_bei == bei_model);
+
+  a_bei_return :
+  assert property (bei_frame_end && bei_blocked && !framer_ctl_bei_take |=> ctl_framer_bei >= $past(
+      bei_taken_sum
+  ));
+
+  // Frames not sent, counts in the take cycle and saturated takes
+  c_bei_return_reset :
+  cover property (bei_frame_end && bei_reset_seen && bei_taken != 0);
+
+  c_bei_return_settings :
+  cover property (bei_frame_end && bei_blocked && !bei_reset_seen && bei_taken != 0);
+
+  c_bei_count_at_take :
+  cover property (framer_ctl_bei_take && $past(
+      core_ctl_uncorr_valid
+  ) && $past(
+      core_ctl_uncorr_count
+  ) != '0);
+
+  c_bei_saturated_take :
+  cover property (framer_ctl_bei_take && $past(ctl_framer_bei) == '1);
 
   // Receive limits loaded while the receiver hunts
   c_limit_load_out_of_frame :
@@ -245,6 +350,9 @@ bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
     .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
     .ctl_line_prbs_chk_en(ctl_line_prbs_chk_en),
     .ctl_client_loopback(ctl_client_loopback),
+    .core_ctl_uncorr_valid(core_ctl_uncorr_valid),
+    .core_ctl_uncorr_count(core_ctl_uncorr_count),
+    .framer_ctl_bei_take(framer_ctl_bei_take),
     .ctl_framer_bdi(ctl_framer_bdi),
     .ctl_framer_bei(ctl_framer_bei)
 );

@@ -14,6 +14,9 @@ module tb_ctl;
   localparam int COUNTER_BURST_CYCLES = 400;
   localparam int SATURATION_PULSES = 65540;
   localparam logic [15:0] BEI_MAX = 16'hFFFF;
+  localparam int BEI_FRAME_CYCLES = 40;
+  localparam int BEI_FRAMES = 240;
+  localparam int UNCORR_MAX = 2047;
 
   // Register header, compiled from the C side
   import "DPI-C" function int acf_regs_lookup(input string name, output int unsigned value);
@@ -104,6 +107,7 @@ module tb_ctl;
   logic [CHANNELS-1:0] client_ctl_underrun;
   logic [CHANNELS-1:0][DROP_INC_W-1:0] client_ctl_drop_count;
   logic [PRBS_INC_W-1:0] line_ctl_prbs_err;
+  logic framer_ctl_bei_take;
   logic ctl_framer_bdi;
   logic [OH_BEI_W-1:0] ctl_framer_bei;
 
@@ -117,6 +121,9 @@ module tb_ctl;
 
   // Sums of the increments offered to each counter
   longint offered[SRC_TX_DROP0+4];
+
+  // Cycle in which the last APB access completed
+  int apb_done_cycle;
 
   initial begin
     clk = 1'b0;
@@ -187,6 +194,7 @@ module tb_ctl;
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
+    apb_done_cycle = cycle - 1;
     psel    = 1'b0;
     penable = 1'b0;
   endtask
@@ -234,6 +242,7 @@ module tb_ctl;
     client_ctl_underrun = '0;
     client_ctl_drop_count = '0;
     line_ctl_prbs_err = '0;
+    framer_ctl_bei_take = 1'b0;
   endtask
 
   task automatic reset_dut();
@@ -783,6 +792,292 @@ module tb_ctl;
     clear_inputs();
   endtask
 
+  // BEI sum. A cycle is named by the value of cycle at its falling edge. The
+  // inputs driven there are sampled at the end of that cycle, and the outputs
+  // seen there were registered at its start.
+  typedef enum int {
+    COUNTS_NONE,
+    COUNTS_LOW,
+    COUNTS_HIGH
+  } count_mode_e;
+
+  typedef struct {
+    int take;
+    logic [OH_BEI_W-1:0] value;
+  } bei_take_t;
+
+  typedef struct {
+    int done;
+    bit prbs_gen_en;
+    bit line_loopback;
+  } line_write_t;
+
+  longint bei_counts[int];
+  bei_take_t bei_takes[$];
+  int srst_set[$];
+  int srst_clear[$];
+  line_write_t line_writes[$];
+  count_mode_e count_mode;
+  int next_word0;
+  bit bei_running;
+
+  // Stand in for the transmit path: frame boundary, take and take marker
+  // Word 0 of frame f is on the line in T(f). The boundary is in T(f) - 12,
+  // the take in T(f) - 7 and the marker in the cycle after the take. After a
+  // transmit reset, word 0 of frame 0 follows the release by 12 cycles.
+  task automatic drive_transmit();
+    bit restart;
+    bit srst_before;
+    bit marker_due;
+    restart = 1'b0;
+    srst_before = 1'b0;
+    marker_due = 1'b0;
+    next_word0 = cycle + 1 + BEI_FRAME_CYCLES;
+    while (bei_running) begin
+      @(negedge clk);
+      client_ctl_frame_end = 1'b0;
+      framer_ctl_bei_take = marker_due;
+      marker_due = 1'b0;
+      core_ctl_uncorr_valid = 1'b0;
+      core_ctl_uncorr_count = '0;
+
+      if (ctl_tx_srst) begin
+        restart = 1'b1;
+      end else if (restart) begin
+        restart = 1'b0;
+        next_word0 = cycle - 1 + 12;
+      end
+
+      if (!restart) begin
+        if (cycle == next_word0 - 12) client_ctl_frame_end = 1'b1;
+        if (cycle == next_word0 - 7 && !ctl_tx_srst && !srst_before) begin
+          bei_takes.push_back('{take: cycle, value: ctl_framer_bei});
+          marker_due = 1'b1;
+        end
+        if (cycle == next_word0) next_word0 += BEI_FRAME_CYCLES;
+      end
+      srst_before = ctl_tx_srst;
+
+      // Offer a count the way the decoder finishes a frame
+      if (count_mode != COUNTS_NONE &&
+          random.percent(count_mode == COUNTS_HIGH ? 80 : 30)) begin
+        int amount;
+        amount = count_mode == COUNTS_HIGH ? random.range(UNCORR_MAX - 100, UNCORR_MAX) :
+            random.range(0, 40);
+        core_ctl_uncorr_valid = 1'b1;
+        core_ctl_uncorr_count = UNCORR_COUNT_W'(amount);
+        bei_counts[cycle] = amount;
+      end
+    end
+    @(negedge clk);
+    clear_counter_inputs();
+    client_ctl_frame_end = 1'b0;
+    framer_ctl_bei_take = 1'b0;
+  endtask
+
+  task automatic wait_cycle(int target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  // Write CTRL.TX_SRST so that the write completes in the given cycle
+  task automatic tx_srst_at(int done, bit value);
+    wait_cycle(done - 2);
+    write(offset("CTRL"), place(mask("CTRL_TX_SRST"), value));
+    report.check(apb_done_cycle == done, $sformatf(
+                 "CTRL write completed in %0d, planned %0d", apb_done_cycle, done));
+    if (value) srst_set.push_back(apb_done_cycle);
+    else srst_clear.push_back(apb_done_cycle);
+  endtask
+
+  task automatic line_cfg_at(int done, bit prbs_gen_en, bit line_loopback);
+    wait_cycle(done - 2);
+    write(offset("LINE_CFG"), place(mask("LINE_CFG_PRBS_GEN_EN"), prbs_gen_en) |
+                              place(mask("LINE_CFG_LINE_LOOPBACK"), line_loopback));
+    report.check(apb_done_cycle == done, $sformatf(
+                 "LINE_CFG write completed in %0d, planned %0d", apb_done_cycle, done));
+    line_writes.push_back('{done: apb_done_cycle, prbs_gen_en: prbs_gen_en,
+                            line_loopback: line_loopback});
+  endtask
+
+  // Word 0 cycle of the next frame whose boundary is still ahead
+  function automatic int coming_word0();
+    return next_word0 - 12 > cycle + 3 ? next_word0 : next_word0 + BEI_FRAME_CYCLES;
+  endfunction
+
+  // Requests around the frames: transmit resets, line settings and count loads
+  task automatic bei_requests();
+    int word0;
+    report.note("BEI: counts under steady frames");
+    count_mode = COUNTS_LOW;
+    wait_cycle(cycle + 20 * BEI_FRAME_CYCLES);
+
+    report.note("BEI: TX_SRST set from the take to word 0 and just after");
+    for (int offset_cycles = -8; offset_cycles <= 2; offset_cycles++) begin
+      word0 = coming_word0() + BEI_FRAME_CYCLES;
+      tx_srst_at(word0 + offset_cycles, 1'b1);
+      tx_srst_at(apb_done_cycle + random.range(3, 2 * BEI_FRAME_CYCLES), 1'b0);
+      wait_cycle(cycle + random.range(BEI_FRAME_CYCLES, 3 * BEI_FRAME_CYCLES));
+    end
+
+    report.note("BEI: PRBS_GEN_EN and LINE_LOOPBACK written around the frame boundary");
+    for (int k = 0; k < 8; k++) begin
+      bit prbs;
+      bit loopback;
+      prbs = k % 2 == 0;
+      loopback = k % 2 == 1 || k == 4;
+      word0 = coming_word0() + BEI_FRAME_CYCLES;
+      line_cfg_at(word0 - 13 + k % 2, prbs, loopback);
+      word0 += random.range(1, 3) * BEI_FRAME_CYCLES;
+      line_cfg_at(word0 - 12 - (k / 2) % 2, 1'b0, 1'b0);
+      wait_cycle(cycle + 2 * BEI_FRAME_CYCLES);
+    end
+
+    report.note("BEI: saturation, also of a returned value");
+    count_mode = COUNTS_HIGH;
+    wait_cycle(cycle + 6 * BEI_FRAME_CYCLES);
+    word0 = coming_word0() + BEI_FRAME_CYCLES;
+    tx_srst_at(word0 - 3, 1'b1);
+    tx_srst_at(apb_done_cycle + 3, 1'b0);
+    wait_cycle(cycle + 4 * BEI_FRAME_CYCLES);
+    word0 = coming_word0() + BEI_FRAME_CYCLES;
+    line_cfg_at(word0 - 13, 1'b1, 1'b0);
+    line_cfg_at(word0 + BEI_FRAME_CYCLES - 13, 1'b0, 1'b0);
+    wait_cycle(cycle + 4 * BEI_FRAME_CYCLES);
+    count_mode = COUNTS_LOW;
+    wait_cycle(cycle + 4 * BEI_FRAME_CYCLES);
+
+    report.note("BEI: a long transmit reset with counts under it, then random requests");
+    tx_srst_at(cycle + 5, 1'b1);
+    count_mode = COUNTS_HIGH;
+    wait_cycle(cycle + 3 * BEI_FRAME_CYCLES);
+    count_mode = COUNTS_LOW;
+    tx_srst_at(cycle + 5, 1'b0);
+    while (bei_takes.size() < BEI_FRAMES) begin
+      wait_cycle(cycle + random.range(1, 2 * BEI_FRAME_CYCLES));
+      case (random.below(4))
+        0: begin
+          tx_srst_at(cycle + 2, 1'b1);
+          tx_srst_at(cycle + random.range(2, 3 * BEI_FRAME_CYCLES), 1'b0);
+        end
+        1: line_cfg_at(cycle + 2, random.percent(50), random.percent(50));
+        2: line_cfg_at(cycle + 2, 1'b0, 1'b0);
+        default: count_mode = count_mode_e'(random.range(COUNTS_NONE, COUNTS_HIGH));
+      endcase
+    end
+    line_cfg_at(cycle + 2, 1'b0, 1'b0);
+    count_mode = COUNTS_LOW;
+    wait_cycle(cycle + 4 * BEI_FRAME_CYCLES);
+    bei_running = 1'b0;
+  endtask
+
+  function automatic bit in_tx_srst(int at);
+    foreach (srst_set[i]) begin
+      int last;
+      last = i < srst_clear.size() ? srst_clear[i] : 32'h7FFF_FFFF;
+      if (at >= srst_set[i] + 1 && at <= last) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // PRBS_GEN_EN or LINE_LOOPBACK in use for the frame with word 0 in word0
+  function automatic bit line_settings_block(int word0);
+    bit block;
+    block = 1'b0;
+    foreach (line_writes[i]) begin
+      if (line_writes[i].done < word0 - 12) begin
+        block = line_writes[i].prbs_gen_en || line_writes[i].line_loopback;
+      end
+    end
+    return block;
+  endfunction
+
+  // Expected BEI of every frame sent, from the counts and the rule for sending
+  task automatic check_bei_takes();
+    int last_sent;
+    int sent;
+    int held_by_srst;
+    int held_by_settings;
+    int saturated;
+    int count_in_take;
+    int srst_at_word0_edge[2];
+    longint sum;
+    last_sent = -1;
+    sent = 0;
+    held_by_srst = 0;
+    held_by_settings = 0;
+    saturated = 0;
+    count_in_take = 0;
+    srst_at_word0_edge = '{0, 0};
+    foreach (bei_takes[n]) begin
+      int take;
+      int last;
+      int word0;
+      bit srst_hit;
+      logic [OH_BEI_W-1:0] expected;
+      take = bei_takes[n].take;
+      last = take - 1;
+      word0 = take + 7;
+      srst_hit = 1'b0;
+      for (int c = last; c <= word0; c++) srst_hit |= in_tx_srst(c);
+      foreach (srst_set[i]) begin
+        if (srst_set[i] == word0 - 1) srst_at_word0_edge[0]++;
+        if (srst_set[i] == word0) srst_at_word0_edge[1]++;
+      end
+      if (bei_counts.exists(take) && bei_counts[take] != 0) count_in_take++;
+      if (srst_hit) begin
+        held_by_srst++;
+        continue;
+      end
+      if (line_settings_block(word0)) begin
+        held_by_settings++;
+        continue;
+      end
+      sum = 0;
+      foreach (bei_counts[d]) begin
+        if (d > last_sent && d <= last) sum += bei_counts[d];
+      end
+      expected = sum > longint'(BEI_MAX) ? BEI_MAX : OH_BEI_W'(sum);
+      if (expected == BEI_MAX) saturated++;
+      report.check(bei_takes[n].value == expected, $sformatf(
+                   "BEI of the frame taken in %0d: %0d, expected %0d (counts from %0d to %0d)",
+                   take, bei_takes[n].value, expected, last_sent + 1, last));
+      last_sent = last;
+      sent++;
+    end
+    report.note($sformatf(
+                "BEI: %0d frames sent and checked, %0d held by TX_SRST, %0d by line settings, %0d saturated, %0d with a count in the take cycle",
+                sent, held_by_srst, held_by_settings, saturated, count_in_take));
+    report.check(sent > 100 && held_by_srst > 7 && held_by_settings > 6 && saturated > 2 &&
+                 count_in_take > 10, "BEI: a case of the rule was not reached");
+    report.check(srst_at_word0_edge[0] > 0 && srst_at_word0_edge[1] > 0,
+                 "BEI: TX_SRST did not start in the word 0 cycle or the one after");
+  endtask
+
+  // Check that ctl_tx_srst follows the CTRL writes, a cycle late, because a
+  // write is recorded in the cycle after it completes
+  task automatic watch_tx_srst();
+    bit srst_before;
+    srst_before = 1'b0;
+    while (bei_running) begin
+      @(negedge clk);
+      report.check(srst_before == in_tx_srst(cycle - 1), $sformatf(
+                   "ctl_tx_srst %b in %0d against the CTRL writes", srst_before, cycle - 1));
+      srst_before = ctl_tx_srst;
+    end
+  endtask
+
+  task automatic test_bei_sum();
+    report.note("BEI sum against the counts offered, the take and the frames sent");
+    count_mode = COUNTS_NONE;
+    bei_running = 1'b1;
+    fork
+      drive_transmit();
+      bei_requests();
+      watch_tx_srst();
+    join
+    check_bei_takes();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "ctl_regs";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -794,6 +1089,7 @@ module tb_ctl;
       "ctl_regs": test_regs();
       "ctl_counters": test_counters();
       "ctl_irq": test_irq();
+      "ctl_bei_sum": test_bei_sum();
       default: $fatal(1, "tb_ctl: unknown test %s", test_name);
     endcase
     report.finish();
