@@ -42,6 +42,25 @@ of a frame, and the GCC field lies in words 0 and 1. The scrambler produces
 state at word 0 is a constant chosen so that the sequence is in the all-ones
 state at information bit 128.
 
+BDI and BEI come from the control unit. BEI is a running sum there
+(``acf_bei_sum``) that adds each uncorrectable count in the cycle in which
+UNCORR takes it, D(g, 319), saturates at 65,535 and is cleared only by
+``rst_n``. It goes on adding out of frame, in loss of multiframe and under
+either soft reset. The framer takes the sum with word 0 of frame f, in cycle
+T(f) - 7, and reports the take to the control unit through a flop,
+``framer_ctl_bei_take``, in T(f) - 6. In that cycle the sum restarts from what
+was added in the take cycle, so a count added in T(f) - 7 goes to the next
+frame. A TX_SRST that covers T(f) - 8 or T(f) - 7 stops the take itself,
+because the client adapter then sends no word 0 to the framer.
+
+The control unit keeps the taken value until T(f). If ``ctl_tx_srst`` is high
+in any cycle from T(f) - 6 to T(f), or if PRBS_GEN_EN or LINE_LOOPBACK of the
+transmit shadow is one in T(f) - 2, the cycle in which the line stage takes
+its settings with word 0, the frame is not sent. The taken value is then added
+back in that cycle, in one saturating sum with the running sum and the new
+count, and the next frame sent carries it. The line stage and the rest of the
+framer are unchanged.
+
 Staircase encoder
 -----------------
 

@@ -144,6 +144,7 @@ without grouping (214 s against 158 s), once per run.
 | M58 | client_tx | data | killed | `tx_inactive`, `tx_100g`, `tx_chan_change` |
 | M60 | window_mem | data | killed | `window_mem_flush` |
 | M61 | frame_aligner | data | killed | `frame_aligner_threshold` |
+| M62 | tx_framer | data | not run, its test is not yet in the list | |
 
 M31 sets the reset value of the deframer's reference-lost flag to 0. It is
 only visible when `align_deframer_in_frame` is already high in the first
@@ -166,6 +167,11 @@ M54 changes which word's uncorrectable flag labels a slot that ends exactly at
 the end of the first word of a cycle. That happens only for the last slot of a
 frame, so `rx_ratio_2e-3_w2`, which has frames flagged uncorrectable, catches
 it and `rx_clean_w2` cannot.
+M62 is a deliberate test bug. It fills the BEI field from the sum one cycle
+after the take, in T(f) - 6, while the control unit still keeps the count
+added in T(f) - 7 for the next frame, so that count is sent twice. Only a
+receive frame that finishes output in the take cycle shows it, which
+`gl_bei_sum_lock` must arrange.
 
 ## Waivers
 
