@@ -201,6 +201,7 @@ package acf_tb_pkg;
   // Everything seen at the ports
   class acf_tb_log;
     line_t tx_words[int];
+    line_t rx_words[int];
     client_beat_t client_beats[$];
     client_stall_t client_stalls[$];
     gcc_beat_t gcc_beats[$];
@@ -428,6 +429,7 @@ package acf_tb_pkg;
         @(posedge vif.clk);
         cycle = vif.cycle;
         log.tx_words[cycle] = vif.tx_line_data;
+        log.rx_words[cycle] = vif.rx_line_data;
         if (vif.s_client_tvalid === 1'b1) begin
           if (vif.s_client_tready === 1'b1) begin
             log.client_beats.push_back('{cycle: cycle, data: vif.s_client_tdata,
@@ -633,6 +635,7 @@ package acf_tb_pkg;
       int fifo[CHANNELS][$];
       logic [CHANNELS-1:0] active;
       int mismatches;
+      bit stop_discards;
 
       for (int f = 0; f < epoch.frames; f++)
       for (int j = 0; j < FRAME_SLOTS; j++)
@@ -644,24 +647,50 @@ package acf_tb_pkg;
       if (log.client_stalls[i].cycle >= epoch.start && log.client_stalls[i].cycle <= epoch.stop)
         stall_at[log.client_stalls[i].cycle] = int'(log.client_stalls[i].dest);
 
+      // A word accepted in the cycle of the CTRL write that sets TX_SRST is discarded by the
+      // reset, so it is neither queued nor counted as a drop
+      stop_discards = 1'b0;
+      foreach (log.apb[i])
+      if (log.apb[i].write && !log.apb[i].slverr && log.apb[i].addr == REG_CTRL &&
+          log.apb[i].cycle == epoch.stop && log.apb[i].strb[0] && log.apb[i].data[CTRL_TX_SRST])
+        stop_discards = 1'b1;
+
       active = chan_mask(modes[0].cur_chan);
       mismatches = 0;
       for (int c = epoch.start; c <= epoch.stop; c++) begin
+        int held[CHANNELS];
 
-        // Check that a stall sees a full FIFO
+        // Change activity and flush at slot 0, before the stall, the pop and the accept
+        if (exits.exists(c) && exits[c] % FRAME_SLOTS == 0) begin
+          int frame;
+          frame  = exits[c] / FRAME_SLOTS;
+          active = chan_mask(modes[frame].cur_chan);
+          if (modes[frame].ann_valid) active |= chan_mask(modes[frame].ann_chan);
+          for (int ch = 0; ch < CHANNELS; ch++) begin
+            if (active[ch]) continue;
+            if (final_pass) repeat (fifo[ch].size()) drops.push_back('{cycle: c, chan: ch});
+            fifo[ch].delete();
+          end
+        end
+
+        // Keep the FIFO levels at the start of the cycle, because a word that leaves in this
+        // cycle makes no room for an accept in it
+        for (int ch = 0; ch < CHANNELS; ch++) held[ch] = fifo[ch].size();
+
+        // Check that a stall sees an active channel with a full FIFO
         if (final_pass && stall_at.exists(c)) begin
           int dest;
           dest = stall_at[c];
-          report.check(fifo[dest].size() == 2, $sformatf(
+          report.check(active[dest] && held[dest] == 2, $sformatf(
                        "s_client_tready low in cycle %0d for channel %0d whose FIFO holds %0d words (active 0x%h)",
                        c,
                        dest,
-                       fifo[dest].size(),
+                       held[dest],
                        active
                        ));
         end
 
-        // Pop a slot, changing activity first at slot 0
+        // Pop a slot
         if (exits.exists(c)) begin
           int frame;
           int slot;
@@ -669,16 +698,7 @@ package acf_tb_pkg;
           client_t data;
           frame = exits[c] / FRAME_SLOTS;
           slot  = exits[c] % FRAME_SLOTS;
-          if (slot == 0) begin
-            active = chan_mask(modes[frame].cur_chan);
-            if (modes[frame].ann_valid) active |= chan_mask(modes[frame].ann_chan);
-            for (int ch = 0; ch < CHANNELS; ch++) begin
-              if (active[ch]) continue;
-              if (final_pass) repeat (fifo[ch].size()) drops.push_back('{cycle: c, chan: ch});
-              fifo[ch].delete();
-            end
-          end
-          chan = slot % chan_number(modes[frame].cur_chan);
+          chan  = slot % chan_number(modes[frame].cur_chan);
           if (fifo[chan].size() != 0) begin
             data = log.client_beats[fifo[chan].pop_front()].data;
           end else begin
@@ -712,14 +732,14 @@ package acf_tb_pkg;
         end
 
         // Take the word accepted in this cycle
-        if (beat_at.exists(c)) begin
+        if (beat_at.exists(c) && !(stop_discards && c == epoch.stop)) begin
           int dest;
           dest = int'(log.client_beats[beat_at[c]].dest);
           if (!active[dest]) begin
             if (final_pass) drops.push_back('{cycle: c, chan: dest});
           end else begin
             if (final_pass)
-              report.check(fifo[dest].size() < 2, $sformatf(
+              report.check(held[dest] < 2, $sformatf(
                            "word accepted in cycle %0d into the full FIFO of channel %0d", c, dest
                            ));
             fifo[dest].push_back(beat_at[c]);
@@ -783,6 +803,21 @@ package acf_tb_pkg;
           report.check(
               accepted - assigned >= GCC_BYTES_PER_FRAME, $sformatf(
               "s_gcc_tready low in cycle %0d with %0d unassigned bytes", c, accepted - assigned));
+        end
+
+        // Check that an accept sees fewer than 256 unassigned bytes. A snapshot in the cycle
+        // of the accept has not yet taken its bytes.
+        accepted = 0;
+        assigned = 0;
+        foreach (log.gcc_beats[b]) begin
+          int c;
+          c = log.gcc_beats[b].cycle;
+          if (c < epoch.start || c > epoch.stop) continue;
+          foreach (assigned_before[cut]) if (cut < c) assigned = assigned_before[cut];
+          report.check(accepted - assigned < GCC_BYTES_PER_FRAME, $sformatf(
+                       "s_gcc byte accepted in cycle %0d with %0d unassigned bytes", c,
+                       accepted - assigned));
+          accepted++;
         end
       end
       return mismatches;
@@ -1097,19 +1132,79 @@ package acf_tb_pkg;
       void'(line_mismatches(epoch, encoded, cfgs, 0, epoch.t0, last_cycle, 1'b1));
     endfunction
 
-    // Check tx_line_data is zero while TX_SRST holds and up to frame 0 after it
+    // Check tx_line_data while TX_SRST holds and up to frame 0 after it. It is zero, or
+    // rx_line_data of two cycles before while line loopback is in use. The reset loads the
+    // transmit shadow in every cycle from c + 1 to c', so a LINE_CFG write is in use two cycles
+    // after it completes, and the value loaded in c' stays in use up to frame 0.
     function void check_reset_output(epoch_t epochs[$]);
       for (int e = 0; e + 1 < epochs.size(); e++) begin
         int zero_bad;
+        int loop_bad;
+        int looped;
         int last;
+        int set_cycle;
+        int release_cycle;
+        bit frame_loop;
         zero_bad = 0;
+        loop_bad = 0;
+        looped = 0;
+        set_cycle = epochs[e].stop;
+        release_cycle = epochs[e+1].start - 2;
         last = epochs[e+1].t0 >= 0 ? epochs[e+1].t0 - 1 : epochs[e+1].start - 1;
-        for (int c = epochs[e].stop + 1; c <= last; c++) if (log.tx_words[c] != '0) zero_bad++;
-        report.check(zero_bad == 0, $sformatf(
-                     "tx_line_data nonzero in %0d cycles of TX_SRST (cycles %0d..%0d)",
+
+        // Loopback of the frame in progress when the reset starts
+        if (epochs[e].t0 >= 0) begin
+          int frame;
+          frame = set_cycle >= epochs[e].t0 ? (set_cycle - epochs[e].t0) / FRAME_WORDS : 0;
+          frame_loop = line_at_frame(epochs[e], frame).loopback;
+        end else begin
+          frame_loop = 1'b0;
+        end
+
+        for (int c = set_cycle + 1; c <= last; c++) begin
+          bit loop;
+          line_t expected;
+          if (c == set_cycle + 1) begin
+            loop = frame_loop;
+          end else begin
+            logic [31:0] line;
+            int written_by;
+            written_by = c - 2 < release_cycle - 1 ? c - 2 : release_cycle - 1;
+            line = reset_value(REG_LINE_CFG);
+            foreach (log.apb[i])
+            if (log.apb[i].write && !log.apb[i].slverr && log.apb[i].addr == REG_LINE_CFG &&
+                log.apb[i].cycle <= written_by)
+              line = merge_write(line, log.apb[i].data, log.apb[i].strb, write_mask(REG_LINE_CFG));
+            loop = line[LINE_LOOPBACK];
+          end
+          expected = '0;
+          if (loop) begin
+            looped++;
+            if (log.rx_words.exists(c - 2)) expected = log.rx_words[c-2];
+          end
+          if (log.tx_words[c] != expected) begin
+            if (loop) loop_bad++;
+            else zero_bad++;
+            if (details < MAX_DETAILS) begin
+              details++;
+              report.note($sformatf(
+                          "cycle %0d of TX_SRST: expected %s, got a word %0s",
+                          c,
+                          loop ? "rx_line_data of two cycles before" : "zero",
+                          log.tx_words[c] == '0 ? "of zero" :
+                          (log.rx_words.exists(c - 2) && log.tx_words[c] == log.rx_words[c-2]) ?
+                          "equal to rx_line_data of two cycles before" : "of other data"
+                          ));
+            end
+          end
+        end
+        report.check(zero_bad == 0 && loop_bad == 0, $sformatf(
+                     "tx_line_data wrong in cycles %0d..%0d of TX_SRST: %0d cycles nonzero, %0d of %0d looped cycles differ from rx_line_data",
+                     set_cycle + 1,
+                     last,
                      zero_bad,
-                     epochs[e].stop + 1,
-                     last
+                     loop_bad,
+                     looped
                      ));
 
         // No transfer while the path is in reset

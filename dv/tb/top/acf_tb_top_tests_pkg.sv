@@ -30,6 +30,7 @@ package acf_tb_top_tests_pkg;
     bit receive_test;
 
 `include "tb_top_tx_tests.svh"
+`include "tb_top_meet_tx_tests.svh"
 `include "tb_top_rx_tests.svh"
 `include "tb_top_e2e_tests.svh"
 `include "tb_top_line_tests.svh"
@@ -86,6 +87,8 @@ package acf_tb_top_tests_pkg;
         if (!found) run_sweep_test(test_name, found);
         if (!found) run_pre_fec_test(test_name, found);
         if (!found) run_rx_test(test_name);
+      end else if (test_name.substr(0, 7) == "tx_meet_") begin
+        run_tx_meet_test(test_name);
       end else begin
         run_tx_test(test_name);
       end
