@@ -1186,15 +1186,16 @@ package acf_tb_pkg;
             if (loop) loop_bad++;
             else zero_bad++;
             if (details < MAX_DETAILS) begin
+              string wanted;
+              string seen;
+              wanted = "zero";
+              if (loop) wanted = "rx_line_data of two cycles before";
+              seen = "other data";
+              if (log.tx_words[c] == '0) seen = "zero";
+              else if (log.rx_words.exists(c - 2) && log.tx_words[c] == log.rx_words[c-2])
+                seen = "rx_line_data of two cycles before";
               details++;
-              report.note($sformatf(
-                          "cycle %0d of TX_SRST: expected %s, got a word %0s",
-                          c,
-                          loop ? "rx_line_data of two cycles before" : "zero",
-                          log.tx_words[c] == '0 ? "of zero" :
-                          (log.rx_words.exists(c - 2) && log.tx_words[c] == log.rx_words[c-2]) ?
-                          "equal to rx_line_data of two cycles before" : "of other data"
-                          ));
+              report.note($sformatf("cycle %0d of TX_SRST: expected %s, got %s", c, wanted, seen));
             end
           end
         end

@@ -219,6 +219,18 @@
     end
   endtask
 
+  // Pick one of two names, as a string of its own length
+  function automatic string meet_pick(bit first, string yes, string no);
+    return first ? yes : no;
+  endfunction
+
+  // Name a line word by where it came from
+  function automatic string meet_line_name(int cycle, line_t word);
+    if (word == '0) return "zero";
+    if (word == env.log.rx_words[cycle-2]) return "rx_line_data of two cycles before";
+    return "other data";
+  endfunction
+
   // Check tx_line_data against rx_line_data of two cycles before, or against zero
   function automatic void meet_expect_loop(int cycle, bit loop, string why);
     line_t expected;
@@ -229,9 +241,22 @@
                      "cycle %0d: rx_line_data of two cycles before is zero", cycle));
     env.report.check(got == expected, $sformatf(
                      "case cycle %0d, %s: expected %s on tx_line_data, got %s", cycle, why,
-                     loop ? "rx_line_data of two cycles before" : "zero",
-                     got == '0 ? "zero" : (got == env.log.rx_words[cycle-2] ?
-                     "rx_line_data of two cycles before" : "other data")));
+                     meet_line_name(cycle, expected), meet_line_name(cycle, got)));
+  endfunction
+
+  // Report the first cycle after a LINE_LOOPBACK write from which tx_line_data follows the
+  // written value up to a last cycle
+  function automatic void meet_measure_loop(int write_cycle, int last, bit loop, string what);
+    int first;
+    first = -1;
+    for (int c = last; c > write_cycle; c--) begin
+      line_t expected;
+      expected = loop ? env.log.rx_words[c-2] : '0;
+      if (env.log.tx_words[c] != expected) break;
+      first = c;
+    end
+    env.report.note($sformatf("cycle %0d: LINE_LOOPBACK %0d %s, tx_line_data follows it from cycle %0d (write + %0d)",
+                              write_cycle, loop, what, first, first - write_cycle));
   endfunction
 
   // Transmit shadow writes that complete one cycle before, in and one cycle after the
@@ -260,7 +285,7 @@
         boundary = meet_start(frame) - L_CFG;
         meet_write(boundary + MEET_OFFSETS[i], addr, value, $sformatf(
                    "%s on, %0d cycles from the boundary of frame %0d in cycle %0d",
-                   field == 0 ? "FEC_BYPASS" : "ERR_BURST_EN", MEET_OFFSETS[i], frame, boundary),
+                   meet_pick(field == 0, "FEC_BYPASS", "ERR_BURST_EN"), MEET_OFFSETS[i], frame, boundary),
                    done);
         env.report.check(done - boundary == MEET_OFFSETS[i], $sformatf(
                          "write completed %0d cycles from the boundary, planned %0d",
@@ -290,10 +315,10 @@
         end
         env.report.check(seen == expected, $sformatf(
                          "case run %0d frame %0d: %s expected %0d, got %0d", r, f,
-                         fields[r] == 0 ? "FEC_BYPASS" : "error burst", expected, seen));
+                         meet_pick(fields[r] == 0, "FEC_BYPASS", "error burst"), expected, seen));
       end
       env.report.note($sformatf("run %0d: %s from frame %0d, as the specification gives", r,
-                                fields[r] == 0 ? "FEC_BYPASS" : "error burst", firsts[r]));
+                                meet_pick(fields[r] == 0, "FEC_BYPASS", "error burst"), firsts[r]));
     end
     env.tx_finish();
   endtask
@@ -333,6 +358,8 @@
     release_cycle = last_access();
     env.report.note($sformatf("TX_SRST from cycle %0d to %0d, LINE_LOOPBACK on in %0d, off in %0d",
                               set_cycle, release_cycle, done[1].cycle, done[2].cycle));
+    meet_measure_loop(done[1].cycle, done[2].cycle, 1'b1, "under TX_SRST");
+    meet_measure_loop(done[2].cycle, done[2].cycle + 8, 1'b0, "under TX_SRST");
     meet_expect_loop(done[1].cycle + 1, 1'b0, "one cycle after LINE_LOOPBACK on under TX_SRST");
     meet_expect_loop(done[1].cycle + 2, 1'b1, "two cycles after LINE_LOOPBACK on under TX_SRST");
     meet_expect_loop(done[1].cycle + 3, 1'b1, "three cycles after LINE_LOOPBACK on under TX_SRST");
@@ -360,6 +387,8 @@
     env.log.t0_online = -1;
     timed_accesses(plan, done);
     env.wait_cycles(20);
+    meet_measure_loop(release_cycle - 4, release_cycle + 1, 1'b1, "four cycles before the release");
+    meet_measure_loop(release_cycle - 2, release_cycle + 8, 1'b0, "two cycles before the release");
     meet_expect_loop(release_cycle - 3, 1'b0, "one cycle after LINE_LOOPBACK on before the release");
     meet_expect_loop(release_cycle - 2, 1'b1, "two cycles after LINE_LOOPBACK on before the release");
     meet_expect_loop(release_cycle - 1, 1'b1, "one cycle after LINE_LOOPBACK off before the release");
@@ -660,7 +689,7 @@
                  "ERR_BURST bits %0d..%0d of word %0d for frame %0d", starts[r%3],
                  starts[r%3] + lengths[r%3] - 1, MEET_BURST_WORD, frame + r), done);
       if (r == 0 || r == 3)
-        meet_write(meet_start(frame + r - 1) + MEET_WRITE_PHASE + 2, REG_LINE_CFG, line,
+        meet_write(meet_start(frame + r - 1) + MEET_WRITE_PHASE + 10, REG_LINE_CFG, line,
                    $sformatf("LINE_CFG 0x%02h for frame %0d", line, frame + r), done);
     end
     meet_write(meet_start(frame + 5) + MEET_WRITE_PHASE, REG_LINE_CFG, 32'h0, "LINE_CFG off",
