@@ -464,7 +464,11 @@ on ``rx_line_data``, so it keeps no history across a disable, RX_SRST or
 
 The line stage takes its transmit settings (PRBS_GEN_EN, LINE_LOOPBACK,
 ERR_RATIO_EN, ERR_GAP, ERR_BURST_EN and ERR_BURST) when it sends word 0 of a
-frame, so a setting applies to whole frames on the line.
+frame, so a setting applies to whole frames on the line. While TX_SRST holds the transmit path in
+reset, the line stage takes them in every cycle, so a LINE_LOOPBACK write that
+completes in cycle w is in use from w + 2 (section Shadow copies), and
+``tx_line_data`` carries the looped words, or zeros, from w + 4 on, for a
+write of one and of zero alike.
 
 Error insertion flips transmitted bits after the PRBS generator and the
 encoder. With ERR_RATIO_EN set, the last bit of every group of G consecutive

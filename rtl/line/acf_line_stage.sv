@@ -117,6 +117,7 @@ module acf_line_stage
   logic [        WIDTH-1:0] tx_line_q;
   logic                     tx_line_load;
   logic                     tx_line_loaded_q;
+  logic                     tx_line_looped_q;
 
   logic [        WIDTH-1:0] rx_data_q1;
   logic [       LFSR_W-1:0] rx_history_q1;
@@ -276,8 +277,10 @@ module acf_line_stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_line_loaded_q <= 1'b0;
+      tx_line_looped_q <= 1'b0;
     end else begin
       tx_line_loaded_q <= tx_line_load;
+      tx_line_looped_q <= cfg_loopback_q;
     end
   end
 
@@ -294,8 +297,10 @@ module acf_line_stage
   end
 
   // Blank the word still in the output register when TX_SRST starts, so
-  // the line is zero from the first cycle of the reset
-  assign tx_line_data = tx_line_q & {WIDTH{~tx_srst | cfg_loopback_q}};
+  // the line is zero from the first cycle of the reset. A looped word is
+  // judged by the setting it was loaded under, so switching line loopback
+  // off during the reset takes as long as switching it on.
+  assign tx_line_data = tx_line_q & {WIDTH{~tx_srst | tx_line_looped_q}};
 
   // Keep the tail of each word while the checker runs
   always_ff @(posedge clk) begin

@@ -647,8 +647,8 @@ package acf_tb_pkg;
       if (log.client_stalls[i].cycle >= epoch.start && log.client_stalls[i].cycle <= epoch.stop)
         stall_at[log.client_stalls[i].cycle] = int'(log.client_stalls[i].dest);
 
-      // A word accepted in the cycle of the CTRL write that sets TX_SRST is discarded by the
-      // reset, so it is neither queued nor counted as a drop
+      // A word for an active channel accepted in the cycle of the CTRL write that sets TX_SRST
+      // is discarded by the reset. A word for an inactive channel is still dropped and counted
       stop_discards = 1'b0;
       foreach (log.apb[i])
       if (log.apb[i].write && !log.apb[i].slverr && log.apb[i].addr == REG_CTRL &&
@@ -732,12 +732,12 @@ package acf_tb_pkg;
         end
 
         // Take the word accepted in this cycle
-        if (beat_at.exists(c) && !(stop_discards && c == epoch.stop)) begin
+        if (beat_at.exists(c)) begin
           int dest;
           dest = int'(log.client_beats[beat_at[c]].dest);
           if (!active[dest]) begin
             if (final_pass) drops.push_back('{cycle: c, chan: dest});
-          end else begin
+          end else if (!(stop_discards && c == epoch.stop)) begin
             if (final_pass)
               report.check(held[dest] < 2, $sformatf(
                            "word accepted in cycle %0d into the full FIFO of channel %0d", c, dest

@@ -323,8 +323,9 @@
     env.tx_finish();
   endtask
 
-  // LINE_LOOPBACK written while TX_SRST holds the path, in use two cycles after the write:
-  // at the start of the reset, just before its release and, out of reset, just after it
+  // LINE_LOOPBACK written while TX_SRST holds the path, in use two cycles after the write and
+  // on the line two cycles later: at the start of the reset, just before its release and,
+  // out of reset, just after it
   task automatic test_tx_meet_shadow_srst();
     timed_access_t plan[$];
     timed_access_t done[$];
@@ -360,12 +361,12 @@
                               set_cycle, release_cycle, done[1].cycle, done[2].cycle));
     meet_measure_loop(done[1].cycle, done[2].cycle, 1'b1, "under TX_SRST");
     meet_measure_loop(done[2].cycle, done[2].cycle + 8, 1'b0, "under TX_SRST");
-    meet_expect_loop(done[1].cycle + 1, 1'b0, "one cycle after LINE_LOOPBACK on under TX_SRST");
-    meet_expect_loop(done[1].cycle + 2, 1'b1, "two cycles after LINE_LOOPBACK on under TX_SRST");
-    meet_expect_loop(done[1].cycle + 3, 1'b1, "three cycles after LINE_LOOPBACK on under TX_SRST");
-    meet_expect_loop(done[2].cycle + 1, 1'b1, "one cycle after LINE_LOOPBACK off under TX_SRST");
-    meet_expect_loop(done[2].cycle + 2, 1'b0, "two cycles after LINE_LOOPBACK off under TX_SRST");
-    meet_expect_loop(done[2].cycle + 3, 1'b0, "three cycles after LINE_LOOPBACK off under TX_SRST");
+    for (int d = 1; d <= 5; d++) begin
+      meet_expect_loop(done[1].cycle + d, d >= 4, $sformatf(
+                       "%0d cycles after LINE_LOOPBACK on under TX_SRST", d));
+      meet_expect_loop(done[2].cycle + d, d < 4, $sformatf(
+                       "%0d cycles after LINE_LOOPBACK off under TX_SRST", d));
+    end
     env.wait_phase(0);
     env.wait_frames(1);
 
@@ -389,11 +390,10 @@
     env.wait_cycles(20);
     meet_measure_loop(release_cycle - 4, release_cycle + 1, 1'b1, "four cycles before the release");
     meet_measure_loop(release_cycle - 2, release_cycle + 8, 1'b0, "two cycles before the release");
-    meet_expect_loop(release_cycle - 3, 1'b0, "one cycle after LINE_LOOPBACK on before the release");
-    meet_expect_loop(release_cycle - 2, 1'b1, "two cycles after LINE_LOOPBACK on before the release");
-    meet_expect_loop(release_cycle - 1, 1'b1, "one cycle after LINE_LOOPBACK off before the release");
-    meet_expect_loop(release_cycle, 1'b0, "two cycles after LINE_LOOPBACK off, release cycle");
-    meet_expect_loop(release_cycle + 1, 1'b0, "first cycle after the release");
+    for (int c = release_cycle - 3; c <= release_cycle + 3; c++)
+      meet_expect_loop(c, c >= release_cycle && c < release_cycle + 2, $sformatf(
+                       "cycle %0d from the release, LINE_LOOPBACK on four and off two before it",
+                       c - release_cycle));
     env.wait_phase(0);
     env.wait_frames(1);
 
@@ -479,11 +479,12 @@
       meet_expect_client(set_cycle + 1, chan, 1'b0, "first cycle of TX_SRST");
       meet_expect_gcc(set_cycle + 1, 1'b0, "first cycle of TX_SRST");
 
-      // Counters under the reset, the second reads zero
+      // Count the drops under the reset, including the word of the write cycle, which is
+      // detected before the reset takes effect. The second read is zero.
       env.wait_cycles(4);
       for (int k = 0; k < 2; k++) begin
         env.apb.read(REG_TX_DROP + 12'(4 * chan), value);
-        env.report.check(value == (k == 0 && run == 0 ? 32'd2 : 32'd0), $sformatf(
+        env.report.check(value == (k == 0 && run == 0 ? 32'd3 : 32'd0), $sformatf(
                          "case cycle %0d: TX_DROP%0d read %0d after words in cycles %0d..%0d",
                          last_access(), chan, value, set_cycle - 2, set_cycle));
         env.apb.read(REG_UNDERRUN, value);

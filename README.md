@@ -125,6 +125,4 @@ figures of the model.
 | The transmitted BDI and BEI are checked with a fitted delay | The interface specification gives the cycle of the receive state that each transmit frame reports (L_BACK, section Counter and interrupt timing), but the end-to-end checks still fit one delay per test within 320 cycles (+1 in most tests, -258 in `gl_line_loopback` and `gl_client_loopback`, which have few transitions). Every counter, the GCC FIFO writes and GCC_DROP, and loss of multiframe at the receive boundary are checked at their specified cycles (`check_counter`, `gl_gcc_full`, `rx_short_epochs`, `mn_*`). UNCORR, LOF_EVENTS and DEFERRED are read away from their events in the `rx_*` and `gl_*` tests, so only the `mn_*` tests would see one of them move by a cycle |
 | A receive boundary in the cycle of an epoch start is not reached by a test | It cannot be reached at the ports. Only full catch-up frames move the boundary against the epochs, by 18 cycles each, so it meets an epoch start after 92 of them in a row, but the latency between W = 2 and W = 6 allows at most 71. Lock, RX_SRST and loss of frame restart the output on time. This is reasoned from the specification's timing and was not shown by a test. `rx_bound_w` loads W two cycles before and after an epoch start, the closest phases that occur, and `dec_core_w_at_start` changes W exactly at each epoch start at the core's ports |
 | Some requests that meet are not placed to the cycle | No test makes loss of frame decided in the cycle of an RX_SRST write meet in the cycle that the interface specification names. Two more occur only by chance in random traffic, where the replays and FIFO checkers judge them: a received GCC byte for a full FIFO while `m_gcc` takes one, and a byte on `m_gcc` in the cycle of an RX_SRST write. The `tx_meet_*` tests place every transmit case to the cycle, with one cycle before and one after |
-| LINE_LOOPBACK written under TX_SRST reaches `tx_line_data` late | The interface specification puts a transmit shadow written while TX_SRST holds the path in use two cycles after the write, and `tx_meet_shadow_srst` (known) takes that as `tx_line_data` carrying `rx_line_data` of two cycles before from then on. The block loops from four cycles after a write of one and stops three cycles after a write of zero while the reset holds, and four cycles after one two cycles before the release. The specification gives no other latency for LINE_LOOPBACK under TX_SRST |
-| A word for an inactive channel accepted in the cycle of the CTRL write that sets TX_SRST is counted | The interface specification discards it without a count (section Requests that meet). `tx_meet_srst_accept` (known) reads TX_DROP one above the replay. The byte and the word for an active channel in that cycle are discarded as specified |
 | `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 10,039 s of CPU on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
