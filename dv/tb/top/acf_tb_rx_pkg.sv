@@ -573,6 +573,11 @@ package acf_tb_rx_pkg;
     logic [7:0] gcc_all[$];
     int gcc_groups;
     int open_group;
+    // Byte held on m_gcc since the CTRL write that set RX_SRST, as the scoreboard saw it, and
+    // the last group emptied by a reset
+    bit gcc_held;
+    int gcc_fresh_group;
+    longint gcc_emptied_at;
     count_step_t corr_ones[$];
     count_step_t corr_zeros[$];
     count_step_t uncorr[$];
@@ -603,6 +608,9 @@ package acf_tb_rx_pkg;
       keep_history = 1'b0;
       gcc_groups = 0;
       open_group = 0;
+      gcc_held = 1'b0;
+      gcc_fresh_group = 0;
+      gcc_emptied_at = -1;
       uncorr_frames = 0;
       corrected_bits = 0;
       highest_w = 0;
@@ -630,13 +638,14 @@ package acf_tb_rx_pkg;
       open_group = 0;
     endfunction
 
-    // RX_SRST empties the FIFO except a byte already offered, so only the oldest
-    // byte may still leave
-    function void empty_gcc_fifo();
-      if (gcc.size() == 0) return;
+    // Empty the FIFO at a reset. Only a byte offered in the cycle of the CTRL write and not
+    // taken by then stays, and it must still leave.
+    function void empty_gcc_fifo(longint cycle);
       gcc_groups++;
-      gcc[0].group = -gcc_groups;
-      gcc = gcc[0:0];
+      gcc_fresh_group = gcc_groups;
+      gcc_emptied_at = cycle;
+      if (gcc_held && gcc.size() != 0) gcc = gcc[0:0];
+      else gcc.delete();
     endfunction
 
     // Drop the words that a reset catches in the deframer and client adapter.
@@ -716,7 +725,7 @@ package acf_tb_rx_pkg;
         model.core.now = cycle;
         started = 1'b1;
       end
-      if (srst && !srst_before) empty_gcc_fifo();
+      if (srst && !srst_before) empty_gcc_fifo(cycle);
       if (srst || srst_next) drop_in_flight(cycle);
       srst_before = srst;
       if (srst) boundary_due = -1;
@@ -872,6 +881,18 @@ package acf_tb_rx_pkg;
     int gcc_skipped;
     int gcc_reported;
     bit gcc_lossy;
+
+    // m_gcc across a receive reset
+    int gcc_ctrl_seen;
+    logic [31:0] gcc_ctrl_now;
+    bit gcc_offer_before;
+    logic [7:0] gcc_data_before;
+    bit gcc_srst_closed;
+    bit gcc_srst_held;
+    logic [7:0] gcc_srst_data;
+    int gcc_srst_cycle;
+    int gcc_srst_resets;
+    int gcc_watched;
     logic [7:0] gcc_out[$];
     int gcc_out_lock[$];
     bit gcc_out_model[$];
@@ -890,6 +911,15 @@ package acf_tb_rx_pkg;
       ctrl_seen = 0;
       ctrl_now = '0;
       srst_before = 1'b0;
+      gcc_ctrl_seen = 0;
+      gcc_ctrl_now = '0;
+      gcc_offer_before = 1'b0;
+      gcc_data_before = '0;
+      gcc_srst_closed = 1'b0;
+      gcc_srst_held = 1'b0;
+      gcc_srst_cycle = -1;
+      gcc_srst_resets = 0;
+      gcc_watched = -1;
       latency_low = 1 << 30;
       latency_high = 0;
       check_latency = 1'b0;
@@ -1011,12 +1041,78 @@ package acf_tb_rx_pkg;
       end
     endfunction
 
+    function void gcc_srst_fail(int cycle, string what);
+      gcc_wrong++;
+      if (gcc_reported++ < REPORT_LIMIT)
+        $display("tb_top: FAIL m_gcc cycle %0d, RX_SRST set in cycle %0d: %s", cycle,
+                 gcc_srst_cycle, what);
+      if (gcc_reported <= 2) record_failure(cycle, "no byte but the held one", what);
+    endfunction
+
+    // Follow m_gcc across the CTRL writes that set RX_SRST, one cycle late so that a write
+    // completing in the cycle before is logged. A byte offered in the write cycle c and not
+    // taken in it is held, and no other byte may leave until the FIFO holds bytes of a frame
+    // output after the reset.
+    function void watch_gcc(int cycle, bit valid, bit ready, logic [7:0] data);
+      if (cycle == gcc_watched) return;
+      gcc_watched = cycle;
+      if (vif.rst_n !== 1'b1 || cycle <= log.reset_release) begin
+        gcc_ctrl_now = '0;
+        gcc_srst_closed = 1'b0;
+        gcc_srst_held = 1'b0;
+        while (gcc_ctrl_seen < log.apb.size() && log.apb[gcc_ctrl_seen].cycle < cycle)
+          gcc_ctrl_seen++;
+      end
+      while (gcc_ctrl_seen < log.apb.size() && log.apb[gcc_ctrl_seen].cycle < cycle) begin
+        apb_access_t access;
+        logic [31:0] ctrl_next;
+        access = log.apb[gcc_ctrl_seen];
+        gcc_ctrl_seen++;
+        if (!access.write || access.slverr || access.addr != REG_CTRL) continue;
+        ctrl_next = merge_write(gcc_ctrl_now, access.data, access.strb, write_mask(REG_CTRL));
+        if (ctrl_next[CTRL_RX_SRST] && !gcc_ctrl_now[CTRL_RX_SRST]) begin
+          gcc_srst_cycle = access.cycle;
+          gcc_srst_closed = 1'b1;
+          gcc_srst_held = gcc_offer_before && access.cycle == cycle - 1;
+          gcc_srst_data = gcc_data_before;
+          gcc_srst_resets++;
+        end
+        gcc_ctrl_now = ctrl_next;
+      end
+      predictor.gcc_held = gcc_srst_closed && gcc_srst_held;
+      gcc_offer_before = valid && !ready;
+      gcc_data_before = data;
+    endfunction
+
+    // Judge a transfer made after RX_SRST was set: first the held byte, then only bytes of
+    // frames that the model output after it emptied the FIFO
+    function void judge_gcc_after_srst(int cycle, logic [7:0] data);
+      bit fresh;
+      if (gcc_srst_held) begin
+        if (data != gcc_srst_data)
+          gcc_srst_fail(cycle, $sformatf("byte %02h taken, %02h held since the CTRL write", data,
+                                         gcc_srst_data));
+        gcc_srst_held = 1'b0;
+        predictor.gcc_held = 1'b0;
+        return;
+      end
+      fresh = 1'b0;
+      if (predictor.gcc_emptied_at > longint'(gcc_srst_cycle))
+        foreach (predictor.gcc[i])
+          if ((predictor.gcc[i].group < 0 ? -predictor.gcc[i].group : predictor.gcc[i].group) >
+              predictor.gcc_fresh_group)
+            fresh = 1'b1;
+      if (!fresh) gcc_srst_fail(cycle, $sformatf("byte %02h taken before any byte of a frame output after the reset", data));
+      gcc_srst_closed = 1'b0;
+    endfunction
+
     // Compare one m_gcc transfer with the bytes of the output frames
     function void sample_gcc(int cycle, logic [7:0] data);
       gcc_beats++;
       gcc_out.push_back(data);
       gcc_out_lock.push_back(last_lock);
       gcc_out_model.push_back(1'b0);
+      if (gcc_srst_closed && cycle > gcc_srst_cycle) judge_gcc_after_srst(cycle, data);
       if (gcc_lossy) return;
       // Bytes of a cut frame are optional as a whole
       while (predictor.gcc.size() != 0 && predictor.gcc[0].group < 0 &&
@@ -1149,6 +1245,8 @@ package acf_tb_rx_pkg;
     task run_monitor();
       forever begin
         @(posedge vif.clk);
+        scoreboard.watch_gcc(vif.cycle, vif.m_gcc_tvalid === 1'b1, vif.m_gcc_tready === 1'b1,
+                             vif.m_gcc_tdata);
         if (!predicting) continue;
         scoreboard.sample_client(vif.cycle, vif.m_client_tvalid === 1'b1, vif.m_client_tdata,
                                  int'(vif.m_client_tdest), vif.m_client_tuser === 1'b1);

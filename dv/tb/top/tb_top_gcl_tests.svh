@@ -155,6 +155,8 @@
       int cycle;
       bit decoded;
       @(posedge vif.clk);
+      rx_env.scoreboard.watch_gcc(vif.cycle, vif.m_gcc_tvalid === 1'b1, vif.m_gcc_tready === 1'b1,
+                                  vif.m_gcc_tdata);
       if (!own_predicting) continue;
       cycle = vif.cycle;
       decoded = rx_env.predictor.clients.size() != 0 && rx_env.predictor.clients[0].cycle == cycle;
