@@ -892,6 +892,7 @@ package acf_tb_rx_pkg;
     logic [7:0] gcc_srst_data;
     int gcc_srst_cycle;
     int gcc_srst_resets;
+    int gcc_srst_holds;
     int gcc_watched;
     logic [7:0] gcc_out[$];
     int gcc_out_lock[$];
@@ -919,6 +920,7 @@ package acf_tb_rx_pkg;
       gcc_srst_held = 1'b0;
       gcc_srst_cycle = -1;
       gcc_srst_resets = 0;
+      gcc_srst_holds = 0;
       gcc_watched = -1;
       latency_low = 1 << 30;
       latency_high = 0;
@@ -1076,6 +1078,7 @@ package acf_tb_rx_pkg;
           gcc_srst_held = gcc_offer_before && access.cycle == cycle - 1;
           gcc_srst_data = gcc_data_before;
           gcc_srst_resets++;
+          if (gcc_srst_held) gcc_srst_holds++;
         end
         gcc_ctrl_now = ctrl_next;
       end
@@ -1555,6 +1558,9 @@ package acf_tb_rx_pkg;
       env.report.check(scoreboard.gcc_wrong == 0, $sformatf(
                        "m_gcc: %0d of %0d bytes differ from the model", scoreboard.gcc_wrong,
                        scoreboard.gcc_beats));
+      if (scoreboard.gcc_srst_resets != 0)
+        env.report.note($sformatf("m_gcc followed across %0d RX_SRST writes, %0d with a byte held",
+                                  scoreboard.gcc_srst_resets, scoreboard.gcc_srst_holds));
       env.report.note($sformatf(
                       "m_client: %0d words match the model, m_gcc: %0d bytes, model: %0d frames, %0d corrected bits, %0d uncorrectable frames",
                       scoreboard.client_matched, scoreboard.gcc_beats, predictor.frame_ends.size(),
