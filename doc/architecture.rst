@@ -545,6 +545,9 @@ The flip-map word of bit (row x, column y) of block u is found as follows.
    bank    = (k mod 16, (segment + k) mod 5)
    address = 20 (u mod 7) + k div 16       0..139
 
+Bank (row, column) is bank number 5 row + column (0..79), which also numbers
+its flip-map queue and its instance in the flip map.
+
 Block B_u is open in slot j of epoch m when u >= a_m, or when u = a_m - 1,
 j = 0 and epoch m is not a growth epoch. Each flip is handled by the state of
 its block, checked in this order:
