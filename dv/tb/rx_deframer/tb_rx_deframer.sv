@@ -20,6 +20,11 @@ module tb_rx_deframer;
   localparam int LOMF_ENTRY_RUN = 3;
   localparam int LOMF_UNKNOWN = -1;
   localparam int LOMF_RANDOM_FRAMES = 240;
+  localparam int LOF_OUT_OF_FRAME = 5;
+  localparam int LOF_FLUSH = 8;
+  localparam int CATCH_UP_PAIRS[18] = '{
+      0, 2, 18, 37, 56, 75, 94, 112, 131, 150, 169, 188, 207, 225, 244, 263, 282, 301
+  };
 
   typedef struct {
     acf_tx_frame frame;
@@ -38,6 +43,7 @@ module tb_rx_deframer;
     logic lomf_mid;
     logic lomf_end;
     bit lomf_end_open;
+    int last_word;
   } output_frame_t;
 
   logic clk;
@@ -101,6 +107,9 @@ module tb_rx_deframer;
   logic [7:0] gcc_taken[$];
   int gcc_drops;
   int mode_mismatches;
+  logic [OH_BEI_W-1:0] bei_seen[$];
+  int rx_bdi_out_of_frame;
+  int lomf_cycles;
   int ready_percent;
   bit stop_stream;
   bit lock_held;
@@ -120,7 +129,7 @@ module tb_rx_deframer;
       if (deframer_client_info.valid && deframer_client_info.sof)
         outputs.push_back('{chan: CHAN_UNCHECKED, ctl_chan: CHAN_UNCHECKED, chan_steady: 1'b1,
                           start_cycle: cycle, lomf_mid: 1'bx, lomf_end: 1'bx,
-                          lomf_end_open: 1'b0});
+                          lomf_end_open: 1'b0, last_word: -1});
       if (deframer_client_info.valid && outputs.size() > 0) begin
         int word;
         word = int'(deframer_client_info.word);
@@ -134,7 +143,20 @@ module tb_rx_deframer;
           outputs[$].lomf_end = deframer_ctl_lomf;
           outputs[$].lomf_end_open = !align_deframer_in_frame;
         end
+        outputs[$].last_word = word;
       end
+      // Word 3 arrives beside word 2 in a catch-up frame
+      if (deframer_client_next_info.valid && outputs.size() > 0) begin
+        int word;
+        word = int'(deframer_client_next_info.word);
+        if (word == FIRST_PAYLOAD_WORD) outputs[$].chan = int'(deframer_client_chan);
+        else if (word > FIRST_PAYLOAD_WORD && int'(deframer_client_chan) != outputs[$].chan)
+          outputs[$].chan_steady = 1'b0;
+        outputs[$].last_word = word;
+      end
+      if (deframer_ctl_bei_valid) bei_seen.push_back(deframer_ctl_bei);
+      if (deframer_ctl_rx_bdi && !align_deframer_in_frame) rx_bdi_out_of_frame++;
+      if (deframer_ctl_lomf) lomf_cycles++;
       if (m_gcc_tvalid && m_gcc_tready) gcc_taken.push_back(m_gcc_tdata);
       if (deframer_ctl_gcc_drop) gcc_drops++;
       if (deframer_ctl_mode_mismatch) mode_mismatches++;
@@ -807,6 +829,184 @@ module tb_rx_deframer;
     end
   endtask
 
+  // Drive a frame in catch-up, two row pairs in each cycle of the pair list.
+  // Stop after the given number of cycles (all with -1), and drop the lock at
+  // cycle loss_cycle of the frame.
+  task automatic send_catch_up(plan_t entry, int cycles, int loss_cycle);
+    frame_words_t words;
+    int k;
+    int n;
+    build_words(entry, words);
+    k = 0;
+    n = 0;
+    while (k < int'(WORDS_PER_FRAME) && (cycles < 0 || n < cycles)) begin
+      bit pair;
+      pair = 1'b0;
+      foreach (CATCH_UP_PAIRS[i]) if (CATCH_UP_PAIRS[i] == k) pair = 1'b1;
+      @(negedge clk);
+      if (n == loss_cycle) align_deframer_in_frame = 1'b0;
+      window_deframer_word.valid = 1'b1;
+      window_deframer_word.sof = k == 0;
+      window_deframer_word.word = WORD_IDX_W'(k);
+      window_deframer_word.uncorr = entry.uncorr;
+      window_deframer_word.data = words[k];
+      window_deframer_next_word = '0;
+      if (pair) begin
+        window_deframer_next_word.valid = 1'b1;
+        window_deframer_next_word.word = WORD_IDX_W'(k + 1);
+        window_deframer_next_word.uncorr = entry.uncorr;
+        window_deframer_next_word.data = words[k+1];
+        k += 2;
+      end else begin
+        k++;
+      end
+      n++;
+    end
+    @(negedge clk);
+    window_deframer_word = '0;
+    window_deframer_next_word = '0;
+  endtask
+
+  // Loss of frame declared at line frame m during a catch-up, with row pair 0
+  // of the last frame leaving the decoder in L(m) + offset. The lock drops in
+  // L(m) + 5 and the flush follows the row pair of L(m) + 8, so that frame is
+  // still one of the old lock. Its mode ID carries an errored CUR_CHAN.
+  task automatic test_lof_catch_up();
+    for (int offset = 3; offset <= 5; offset++) begin
+      int cycles;
+      int loss_cycle;
+      int steady_chan;
+      int error_chan;
+      int expected[$];
+      logic [OH_BEI_W-1:0] bei_expected[$];
+      int pair_count;
+      int chan_after;
+      cycles = LOF_FLUSH - offset + 1;
+      loss_cycle = LOF_OUT_OF_FRAME - offset;
+      steady_chan = offset == 4 ? CHAN_2X200 : CHAN_4X100;
+      error_chan = random.percent(50) ? CHAN_1X400 : (steady_chan == CHAN_2X200 ? CHAN_4X100 : CHAN_2X200);
+      far_counter = 32'(random.next());
+      report.note($sformatf(
+                  "LOF with row pair 0 in L(m) + %0d, %0d cycles of the frame, CUR_CHAN %0d in a %0d stream",
+                  offset,
+                  cycles,
+                  error_chan,
+                  steady_chan
+                  ));
+
+      // Three frames of the stream, then the errored frame cut short
+      repeat (3) add_frame(make_mode(steady_chan), steady_chan);
+      add_frame(make_mode(error_chan), steady_chan);
+      plan[$].frame.bdi = 1'b1;
+      // Lock again on another channelization
+      add_frame(make_mode(CHAN_1X400), CHAN_1X400, 1'b1, 1'b1);
+      add_frame(make_mode(CHAN_1X400), CHAN_1X400);
+      foreach (plan[i]) begin
+        plan[i].frame.bei = OH_BEI_W'(random.range(1, 65535));
+        bei_expected.push_back(plan[i].frame.bei);
+      end
+
+      outputs.delete();
+      bei_seen.delete();
+      rx_bdi_out_of_frame = 0;
+      lomf_cycles = 0;
+      align_deframer_in_frame = 1'b0;
+      idle(LOCK_GAP);
+      align_deframer_in_frame = 1'b1;
+      idle(LOCK_LEAD);
+      for (int i = 0; i < 3; i++) send_catch_up(plan[i], -1, -1);
+      send_catch_up(plan[3], cycles, loss_cycle);
+      idle(8);
+      chan_after = int'(deframer_ctl_chan);
+      idle(LOCK_GAP);
+      align_deframer_in_frame = 1'b1;
+      idle(LOCK_LEAD);
+      for (int i = 4; i < plan.size(); i++) send_catch_up(plan[i], -1, -1);
+      idle(8);
+
+      // Expected channelization by the rules, and the model beside it
+      foreach (plan[i]) begin
+        int chan;
+        if (plan[i].relock || i == 0) model.restart();
+        chan = model.decide_chan(plan[i].frame.mode, plan[i].frame.counter[7:0]);
+        expected.push_back(plan[i].expect_chan);
+        report.check(chan == plan[i].expect_chan, $sformatf(
+                     "offset %0d: receive model gives channelization %0d for frame %0d, rules %0d",
+                     offset,
+                     chan,
+                     i,
+                     plan[i].expect_chan
+                     ));
+      end
+
+      // Row pairs of the cut frame
+      pair_count = 0;
+      for (int n = 0; n < cycles; n++) begin
+        bit pair;
+        pair = 1'b0;
+        foreach (CATCH_UP_PAIRS[i]) if (CATCH_UP_PAIRS[i] == pair_count) pair = 1'b1;
+        pair_count += pair ? 2 : 1;
+      end
+
+      report.check(outputs.size() == expected.size(), $sformatf(
+                   "offset %0d: %0d frames output, %0d delivered",
+                   offset,
+                   outputs.size(),
+                   expected.size()
+                   ));
+      foreach (outputs[f]) begin
+        string change;
+        if (f >= expected.size()) break;
+        change = outputs[f].chan_steady ? "" : ", changed later in the frame";
+        report.check(outputs[f].chan == expected[f] && outputs[f].chan_steady, $sformatf(
+                     "offset %0d: output frame %0d (cycle %0d) in channelization %0d at word %0d, expected %0d%s",
+                     offset,
+                     f,
+                     outputs[f].start_cycle,
+                     outputs[f].chan,
+                     FIRST_PAYLOAD_WORD,
+                     expected[f],
+                     change
+                     ));
+      end
+      if (outputs.size() > 3)
+        report.check(outputs[3].last_word == pair_count - 1, $sformatf(
+                     "offset %0d: cut frame output up to row pair %0d, expected %0d",
+                     offset,
+                     outputs[3].last_word,
+                     pair_count - 1
+                     ));
+      report.check(chan_after == expected[3], $sformatf(
+                   "offset %0d: deframer_ctl_chan %0d after the cut frame, expected %0d",
+                   offset,
+                   chan_after,
+                   expected[3]
+                   ));
+
+      // BEI of every frame, the cut one included
+      report.check(bei_seen == bei_expected, $sformatf(
+                   "offset %0d: %0d BEI values reported, %0d frames, cut frame BEI %0d",
+                   offset,
+                   bei_seen.size(),
+                   bei_expected.size(),
+                   bei_expected[3]
+                   ));
+
+      // RX_BDI stays clear while out of frame, and no counter mismatch
+      report.check(rx_bdi_out_of_frame == 0, $sformatf(
+                   "offset %0d: RX_BDI of the cut frame set in %0d cycles out of frame",
+                   offset,
+                   rx_bdi_out_of_frame
+                   ));
+      report.check(lomf_cycles == 0, $sformatf(
+                   "offset %0d: LOMF set in %0d cycles with counting frames",
+                   offset,
+                   lomf_cycles
+                   ));
+      plan.delete();
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "deframer_chan_relock";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -818,6 +1018,8 @@ module tb_rx_deframer;
     cycle = 0;
     gcc_drops = 0;
     mode_mismatches = 0;
+    rx_bdi_out_of_frame = 0;
+    lomf_cycles = 0;
     ready_percent = 100;
     stop_stream = 1'b0;
     lock_held = 1'b0;
@@ -832,6 +1034,7 @@ module tb_rx_deframer;
       "deframer_lomf_directed": test_lomf_directed();
       "deframer_lomf_random": test_lomf_random();
       "deframer_reset_in_frame": test_reset_in_frame();
+      "deframer_lof_catch_up": test_lof_catch_up();
       default: $fatal(1, "tb_rx_deframer: unknown test %s", test_name);
     endcase
     report.finish();
