@@ -71,6 +71,8 @@ module acf_rx_deframer
   logic                               bypass_mismatch_q3;
   logic                               bdi_q3;
   logic       [         OH_BEI_W-1:0] bei_q3;
+  logic                               in_frame_q;
+  logic                               lock_start;
   logic                               reference_lost_q;
   logic       [          OH_FC_W-1:0] last_counter_q;
   logic       [       MISMATCH_W-1:0] mismatch_run_q;
@@ -248,11 +250,23 @@ module acf_rx_deframer
 
   // Stage 4: judge the frame
 
-  // Forget the reference frame while out of frame
+  // Find the lock. The flop resets high, because rst_n forgets the reference itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_q <= 1'b1;
+    end else begin
+      in_frame_q <= align_deframer_in_frame;
+    end
+  end
+
+  assign lock_start = align_deframer_in_frame & ~in_frame_q;
+
+  // Forget the reference frame at each lock. Loss of frame does not forget it,
+  // because frames that start before the flush still belong to the old lock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reference_lost_q <= 1'b1;
-    end else if (rx_srst || !align_deframer_in_frame) begin
+    end else if (rx_srst || lock_start) begin
       reference_lost_q <= 1'b1;
     end else if (overhead_valid_q3) begin
       reference_lost_q <= 1'b0;
