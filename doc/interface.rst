@@ -1122,7 +1122,7 @@ reserved. The counters are the registers of access RC in the register map.
      - RX_BDI
      - RO
      - 0
-     - BDI of the last received frame, 0 while out of frame
+     - BDI of the last received frame, 0 from the cycle after IN_FRAME falls (table STATUS timing)
    * - STATUS
      - 6
      - 1
