@@ -16,6 +16,7 @@ package acf_tb_gcl_pkg;
   localparam int SQUARE_SIDE = 5;
   localparam int SQUARE_FIRST_ROW = 64;
   localparam int MARKER_DAMAGE_BITS = 16;
+  localparam int BEI_SUM_FAR_FRAMES = 600;
 
   // GCC bytes of one output frame, with the cycle in which its row pair 1 leaves the decoder
   typedef struct {
@@ -84,6 +85,52 @@ package acf_tb_gcl_pkg;
       end
       left--;
       return ready;
+    endfunction
+  endclass
+
+  // Far-end frames with squares and the event of a BEI sum test, in transmit frames counted
+  // from the first UNCORR read at a take
+  class acf_bei_sum_plan;
+    rand int window;
+    rand int window_after;
+    rand int squares;
+    rand int damage_percent;
+    rand int lead_frames;
+    rand int hold_frames;
+    rand int tail_frames;
+    rand int event_phase;
+    rand int release_phase;
+    acf_tb_random random;
+    int damaged[$];
+
+    constraint c_ranges {
+      window inside {[W_MIN : W_MAX]};
+      window_after inside {[W_MIN : W_MAX]};
+      squares inside {[1 : 6]};
+      damage_percent inside {[30 : 90]};
+      lead_frames inside {[4 : 8]};
+      hold_frames inside {[1 : 4]};
+      tail_frames inside {[6 : 12]};
+      event_phase inside {[20 : 290]};
+      release_phase inside {[20 : 300]};
+    }
+
+    function new(int seed);
+      random = new(seed);
+      this.srandom(seed);
+    endfunction
+
+    // Far-end frames with squares, counted from the first one sent
+    function void post_randomize();
+      damaged.delete();
+      for (int f = 0; f < BEI_SUM_FAR_FRAMES; f++) if (random.percent(damage_percent)) damaged.push_back(f);
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "W %0d then %0d, %0d squares in %0d%% of the far-end frames, event after %0d frames at phase %0d, held %0d frames, released at phase %0d, %0d frames after",
+          window, window_after, squares, damage_percent, lead_frames, event_phase, hold_frames,
+          release_phase, tail_frames);
     endfunction
   endclass
 

@@ -46,6 +46,9 @@ package acf_tb_pkg;
   // Word 0 of frame 0 after the block leaves rst_n in R, and after a TX_SRST release write
   localparam int FRAME0_AFTER_RESET = 11;
   localparam int FRAME0_AFTER_SRST = 12;
+  // Lead of the receive state that BDI and BEI report before word 0 (L_BACK)
+  localparam int L_BACK = 8;
+  localparam int BEI_MAX = 65535;
 
   typedef virtual acf_tb_if tb_vif_t;
 
@@ -100,6 +103,15 @@ package acf_tb_pkg;
     bit bdi;
     int bei;
   } feedback_t;
+
+  // Receive state behind the transmitted BDI and BEI, given by the receive model. A test
+  // without a receive line leaves it unset, and every frame then carries BDI one and BEI zero.
+  virtual class acf_feedback_source;
+    pure virtual function bit bdi_at(longint cycle);
+    pure virtual function bit lomf_alone_at(longint cycle);
+    pure virtual function longint uncorr_between(longint after, longint upto);
+    pure virtual function longint modelled_until();
+  endclass
 
   // Writable bits of a register, zero for read-only or unmapped
   function automatic logic [31:0] write_mask(logic [11:0] addr);
@@ -484,6 +496,20 @@ package acf_tb_pkg;
     bit line_looped;
     feedback_t feedback[$];
     int prbs_epochs;
+    acf_feedback_source feedback_source;
+    // Word 0 of every frame sent since rst_n, and the BDI and BEI expected in each
+    int sent_starts[$];
+    bit expected_bdi[int];
+    int expected_bei[int];
+    int feedback_checked;
+    int feedback_bdi_wrong;
+    int feedback_bei_wrong;
+    int feedback_unmodelled;
+    int feedback_nonzero;
+    int feedback_saturated;
+    int feedback_lomf_frames;
+    int feedback_bdi_ones;
+    longint feedback_bei_total;
 
     function new(acf_tb_log log_in, acf_tb_report report_in, acf_bch code, acf_tx_model tx_model);
       log = log_in;
@@ -494,6 +520,154 @@ package acf_tb_pkg;
       latency_tx  = L_TX;
       latency_gcc = L_GCC;
       prbs_epochs = 0;
+      feedback_source = null;
+      clear_feedback();
+    endfunction
+
+    function void clear_feedback();
+      sent_starts.delete();
+      expected_bdi.delete();
+      expected_bei.delete();
+      feedback.delete();
+      feedback_checked = 0;
+      feedback_bdi_wrong = 0;
+      feedback_bei_wrong = 0;
+      feedback_unmodelled = 0;
+      feedback_nonzero = 0;
+      feedback_saturated = 0;
+      feedback_lomf_frames = 0;
+      feedback_bdi_ones = 0;
+      feedback_bei_total = 0;
+    endfunction
+
+    // Frames of the framer on the line: neither the PRBS generator nor line loopback in use,
+    // and word 0 before the TX_SRST write of its epoch
+    function void find_sent_frames(const ref epoch_t epochs[$]);
+      sent_starts.delete();
+      foreach (epochs[e]) begin
+        if (epochs[e].t0 < 0) continue;
+        for (int f = 0; f < epochs[e].frames; f++) begin
+          line_cfg_t cfg;
+          cfg = line_at_frame(epochs[e], f);
+          if (cfg.prbs_en || cfg.loopback) continue;
+          if (frame_start(epochs[e], f) > epochs[e].stop) continue;
+          sent_starts.push_back(frame_start(epochs[e], f));
+        end
+      end
+    endfunction
+
+    // Predict BDI and BEI of the frame with word 0 in a cycle. The BEI sum runs from the take
+    // of the last frame sent before it, or from R after rst_n. Frames that are not sent are
+    // predicted as well, because their overhead still feeds the parity of the next block.
+    function void predict_feedback(int start, output bit bdi, output int bei, output bit modelled);
+      longint after;
+      longint sum;
+      bdi = 1'b1;
+      bei = 0;
+      modelled = 1'b1;
+      if (feedback_source == null) return;
+      after = longint'(log.reset_release) - 1;
+      foreach (sent_starts[i])
+        if (sent_starts[i] < start && longint'(sent_starts[i] - L_BACK) > after)
+          after = longint'(sent_starts[i] - L_BACK);
+      modelled = feedback_source.modelled_until() >= longint'(start - L_BACK + 1);
+      bdi = feedback_source.bdi_at(longint'(start - L_BACK));
+      sum = feedback_source.uncorr_between(after, longint'(start - L_BACK));
+      bei = sum > BEI_MAX ? BEI_MAX : int'(sum);
+    endfunction
+
+    // BDI and BEI as sent in word 0 of a frame
+    function void decode_feedback(int start, output bit bdi, output int bei);
+      line_t word;
+      word = log.tx_words[start];
+      bdi = word[OH_BDI_LSB] ^ model.scramble_mask[0][OH_BDI_LSB];
+      bei = int'(word[OH_BEI_LSB+:OH_BEI_W] ^ model.scramble_mask[0][OH_BEI_LSB+:OH_BEI_W]);
+    endfunction
+
+    // Compare one sent frame with the prediction
+    function void check_feedback_frame(int start);
+      bit bdi;
+      int bei;
+      bit want_bdi;
+      int want_bei;
+      bit modelled;
+      if (!log.tx_words.exists(start)) return;
+      decode_feedback(start, bdi, bei);
+      predict_feedback(start, want_bdi, want_bei, modelled);
+      expected_bdi[start] = want_bdi;
+      expected_bei[start] = want_bei;
+      feedback.push_back('{cycle: start, bdi: bdi, bei: bei});
+      if (!modelled) begin
+        feedback_unmodelled++;
+        if (feedback_unmodelled <= 2)
+          report.note($sformatf("frame at cycle %0d: the receive model stopped before cycle %0d",
+                                start, start - L_BACK + 1));
+        return;
+      end
+      feedback_checked++;
+      if (want_bdi) feedback_bdi_ones++;
+      if (want_bei != 0) feedback_nonzero++;
+      if (want_bei == BEI_MAX) feedback_saturated++;
+      if (feedback_source != null && feedback_source.lomf_alone_at(longint'(start - L_BACK)))
+        feedback_lomf_frames++;
+      feedback_bei_total += bei;
+      if (bdi != want_bdi) begin
+        feedback_bdi_wrong++;
+        if (feedback_bdi_wrong <= 2)
+          $display("tb_top: FAIL BDI of the frame at cycle %0d: expected %0d, got %0d (state of cycle %0d)",
+                   start, want_bdi, bdi, start - L_BACK);
+      end
+      if (bei != want_bei) begin
+        feedback_bei_wrong++;
+        if (feedback_bei_wrong <= 4)
+          $display("tb_top: FAIL BEI of the frame at cycle %0d: expected %0d, got %0d (sum up to cycle %0d)",
+                   start, want_bei, bei, start - L_BACK);
+      end
+    endfunction
+
+    // Check every sent frame whose word 0 was logged clean, up to a cycle
+    function void check_feedback_frames(const ref epoch_t epochs[$], input int last_cycle);
+      foreach (epochs[e]) begin
+        if (epochs[e].t0 < 0) continue;
+        for (int f = 0; f < epochs[e].frames; f++) begin
+          line_cfg_t cfg;
+          int start;
+          start = frame_start(epochs[e], f);
+          if (start > epochs[e].stop || start > last_cycle) continue;
+          cfg = line_at_frame(epochs[e], f);
+          if (cfg.prbs_en || cfg.loopback || cfg.ratio_en || (cfg.burst_en && cfg.burst_word == 0))
+            continue;
+          check_feedback_frame(start);
+        end
+      end
+    endfunction
+
+    function void report_feedback();
+      if (feedback_source != null)
+        report.check(feedback_checked > 0, "no transmitted frame to check BDI and BEI on");
+      report.check(feedback_unmodelled == 0, $sformatf(
+                   "%0d transmitted frames take BDI and BEI after the receive model stopped",
+                   feedback_unmodelled));
+      report.check(feedback_bdi_wrong == 0, $sformatf(
+                   "BDI differs from the prediction in %0d of %0d transmitted frames",
+                   feedback_bdi_wrong, feedback_checked));
+      report.check(feedback_bei_wrong == 0, $sformatf(
+                   "BEI differs from the prediction in %0d of %0d transmitted frames",
+                   feedback_bei_wrong, feedback_checked));
+      report.note($sformatf(
+                  "BDI and BEI of %0d transmitted frames against the prediction: BDI one in %0d (%0d by loss of multiframe alone), BEI nonzero in %0d, saturated in %0d, %0d counts sent",
+                  feedback_checked, feedback_bdi_ones, feedback_lomf_frames, feedback_nonzero,
+                  feedback_saturated, feedback_bei_total));
+    endfunction
+
+    // BDI and BEI alone, for runs that do not replay the whole transmit line
+    function void check_feedback_only(int end_cycle);
+      epoch_t epochs[$];
+      clear_feedback();
+      build_epochs(end_cycle, epochs);
+      find_sent_frames(epochs);
+      check_feedback_frames(epochs, end_cycle);
+      report_feedback();
     endfunction
 
     // Split the run into transmit epochs at every TX_SRST
@@ -994,16 +1168,14 @@ package acf_tb_pkg;
           observed_slots[f] = j + 1;
       end
 
-      // Take BDI and BEI from the line when the local receiver runs, and keep them
-      // for the comparison with the receive model
-      if (line_looped) begin
-        for (int f = 0; f < epoch.frames; f++) begin
-          if (observed[f] == null) continue;
-          frames[f].bdi = observed[f].bdi;
-          frames[f].bei = observed[f].bei;
-          feedback.push_back('{cycle: frame_start(epoch, f), bdi: observed[f].bdi,
-                               bei: int'(observed[f].bei)});
-        end
+      // BDI and BEI from the receive model
+      for (int f = 0; f < epoch.frames; f++) begin
+        bit bdi;
+        int bei;
+        bit modelled;
+        predict_feedback(frame_start(epoch, f), bdi, bei, modelled);
+        frames[f].bdi = bdi;
+        frames[f].bei = OH_BEI_W'(bei);
       end
 
       // Measure both latencies at the ports
@@ -1169,7 +1341,11 @@ package acf_tb_pkg;
 
     function void check_all(int end_cycle);
       epoch_t epochs[$];
+      clear_feedback();
       build_epochs(end_cycle, epochs);
+      find_sent_frames(epochs);
+      check_feedback_frames(epochs, end_cycle);
+      report_feedback();
       foreach (epochs[e]) begin
         if (epochs[e].t0 < 0) begin
           report.check(

@@ -43,6 +43,9 @@ package acf_tb_rx_pkg;
   localparam int SHOW_GCC_DROP = 2;
   localparam int SHOW_BEI = RX_BOUNDARY_LAT + 3;
   localparam int SHOW_PRBS = 5;
+  // STATUS.IN_FRAME changes in L(m) + 5, STATUS.LOMF in B(f) + 2
+  localparam int IN_FRAME_LAT = 5;
+  localparam int LOMF_STATUS_LAT = 2;
   // The model gives the deferred lanes of an acceptance cycle in the cycle after it
   localparam int MODEL_DEFERRED_LAG = 1;
   localparam int NO_DELAY = -1000;
@@ -568,6 +571,10 @@ package acf_tb_rx_pkg;
     int counter_lookup_misses;
     // Loss of multiframe at the receive boundary of the frame that decides it
     count_step_t lomf_changes[$];
+    // STATUS.LOMF by the cycle of each change: B(f) + 2 for a frame that decides it, the
+    // cycle of a new lock or reset that clears it
+    count_step_t lomf_status[$];
+    longint last_cycle;
     bit lomf_now;
     gcc_expect_t gcc[$];
     logic [7:0] gcc_all[$];
@@ -607,6 +614,7 @@ package acf_tb_rx_pkg;
       corrected_bits = 0;
       highest_w = 0;
       boundary_due = -1;
+      last_cycle = -1;
     endfunction
 
     // Expect the GCC bytes of a frame once its GCC words are out of the window
@@ -696,6 +704,8 @@ package acf_tb_rx_pkg;
           deframer.frame_bypass && deframer.have_reference && !in_sequence;
       if (lomf_next == lomf_now) return;
       lomf_changes.push_back('{cycle: cycle + RX_BOUNDARY_LAT, amount: longint'(lomf_next)});
+      lomf_status.push_back('{cycle: cycle + RX_BOUNDARY_LAT + LOMF_STATUS_LAT,
+                              amount: longint'(lomf_next)});
       lomf_now = lomf_next;
     endfunction
 
@@ -716,6 +726,7 @@ package acf_tb_rx_pkg;
         model.core.now = cycle;
         started = 1'b1;
       end
+      last_cycle = cycle;
       if (srst && !srst_before) empty_gcc_fifo();
       if (srst || srst_next) drop_in_flight(cycle);
       srst_before = srst;
@@ -769,6 +780,7 @@ package acf_tb_rx_pkg;
       // A new lock or a receive reset starts the multiframe state again
       if (model.deframer.lock_count != lock_before && lomf_now) begin
         lomf_changes.push_back('{cycle: cycle, amount: 0});
+        lomf_status.push_back('{cycle: cycle, amount: 0});
         lomf_now = 1'b0;
       end
       if (out.word.valid && out.word.sof && model.deframer.in_frame) judge_multiframe(cycle);
@@ -828,6 +840,100 @@ package acf_tb_rx_pkg;
                      cycle, model.deframer.frames[$].lomf, model.deframer.frames[$].counter,
                      lomf_now));
       end
+    endfunction
+  endclass
+
+  // Receive state of the transmitted BDI and BEI, from the model and the register log
+  class acf_rx_feedback extends acf_feedback_source;
+    acf_rx_predictor predictor;
+    acf_tb_log log;
+
+    function new(acf_rx_predictor predictor_in, acf_tb_log log_in);
+      predictor = predictor_in;
+      log = log_in;
+    endfunction
+
+    // RX_SRST holds the path from c + 1 to c', and rst_n until R
+    function bit in_reset(longint cycle);
+      logic [31:0] ctrl;
+      if (cycle < longint'(log.reset_release)) return 1'b1;
+      ctrl = '0;
+      foreach (log.apb[i]) begin
+        apb_access_t access;
+        access = log.apb[i];
+        if (longint'(access.cycle) >= cycle) break;
+        if (access.cycle < log.reset_release) continue;
+        if (!access.write || access.slverr || access.addr != REG_CTRL) continue;
+        ctrl = merge_write(ctrl, access.data, access.strb, write_mask(REG_CTRL));
+      end
+      return ctrl[CTRL_RX_SRST];
+    endfunction
+
+    // First cycle of an RX_SRST hold after a cycle and up to another
+    function bit reset_between(longint after, longint upto);
+      logic [31:0] ctrl;
+      ctrl = '0;
+      foreach (log.apb[i]) begin
+        apb_access_t access;
+        logic [31:0] next;
+        access = log.apb[i];
+        if (longint'(access.cycle) >= upto) break;
+        if (access.cycle < log.reset_release) continue;
+        if (!access.write || access.slverr || access.addr != REG_CTRL) continue;
+        next = merge_write(ctrl, access.data, access.strb, write_mask(REG_CTRL));
+        if (next[CTRL_RX_SRST] && !ctrl[CTRL_RX_SRST] && longint'(access.cycle) + 1 > after)
+          return 1'b1;
+        ctrl = next;
+      end
+      return 1'b0;
+    endfunction
+
+    // STATUS.IN_FRAME: set from L(m) + 5 of the last sync, unless a loss of frame or a
+    // receive reset came after that marker
+    function bit in_frame_at(longint cycle);
+      longint sync;
+      sync = -1;
+      foreach (predictor.aligner.sync_cycles[i])
+        if (predictor.aligner.sync_cycles[i] >= longint'(log.reset_release) &&
+            predictor.aligner.sync_cycles[i] + IN_FRAME_LAT <= cycle)
+          sync = predictor.aligner.sync_cycles[i];
+      if (sync < 0) return 1'b0;
+      foreach (predictor.aligner.lof_events[i])
+        if (predictor.aligner.lof_events[i].cycle > sync &&
+            predictor.aligner.lof_events[i].cycle + IN_FRAME_LAT <= cycle)
+          return 1'b0;
+      return !reset_between(sync, cycle);
+    endfunction
+
+    function bit lomf_at(longint cycle);
+      bit lomf;
+      lomf = 1'b0;
+      foreach (predictor.lomf_status[i])
+        if (predictor.lomf_status[i].cycle <= cycle &&
+            predictor.lomf_status[i].cycle >= longint'(log.reset_release))
+          lomf = predictor.lomf_status[i].amount != 0;
+      return lomf;
+    endfunction
+
+    virtual function bit bdi_at(longint cycle);
+      return in_reset(cycle) || !in_frame_at(cycle) || lomf_at(cycle);
+    endfunction
+
+    virtual function bit lomf_alone_at(longint cycle);
+      return !in_reset(cycle) && in_frame_at(cycle) && lomf_at(cycle);
+    endfunction
+
+    virtual function longint uncorr_between(longint after, longint upto);
+      longint total;
+      total = 0;
+      foreach (predictor.uncorr[i])
+        if (predictor.uncorr[i].cycle > after && predictor.uncorr[i].cycle <= upto)
+          total += predictor.uncorr[i].amount;
+      return total;
+    endfunction
+
+    virtual function longint modelled_until();
+      return predictor.last_cycle;
     endfunction
   endclass
 
@@ -1056,6 +1162,7 @@ package acf_tb_rx_pkg;
     acf_line_channel line;
     acf_rx_predictor predictor;
     acf_rx_scoreboard scoreboard;
+    acf_rx_feedback feedback;
     acf_tb_scenario scenario;
     bit predicting;
     bit gcc_drops_allowed;
@@ -1068,6 +1175,7 @@ package acf_tb_rx_pkg;
       line = new(vif, env.model, seed);
       predictor = new(env.bch, env.model, env.report);
       scoreboard = new(vif, env.log, env.report, predictor, line, name, seed);
+      feedback = new(predictor, env.log);
       scenario = new(seed);
       predicting = 1'b0;
       gcc_drops_allowed = 1'b0;

@@ -181,6 +181,7 @@ package acf_tb_top_pkg;
     task start(bit connect_line);
       line_connected = connect_line;
       tx.scoreboard.line_looped = connect_line;
+      if (connect_line) tx.scoreboard.feedback_source = rx.feedback;
       if (connect_line) rx.start();
       tx.start();
     endtask

@@ -34,6 +34,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_e2e_tests.svh"
 `include "tb_top_line_tests.svh"
 `include "tb_top_gcl_tests.svh"
+`include "tb_top_bei_tests.svh"
 `include "tb_top_mon_tests.svh"
 `include "tb_top_corner_tests.svh"
 `include "tb_top_reset_tests.svh"

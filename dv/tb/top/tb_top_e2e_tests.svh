@@ -16,7 +16,6 @@
   acf_tb_top_scenario step;
   int highest_w;
   bit words_intact;
-  longint srst_cycles[$];
   int gcc_backlog_peak;
   int feedback_lomf_frames;
 
@@ -103,160 +102,19 @@
                     step.top_cg.get_inst_coverage()));
     if (check_tx) begin
       env.tx_finish();
-      check_feedback();
+    end else begin
+      env.report.note("transmit line not replayed, BDI and BEI checked alone");
+      env.scoreboard.check_feedback_only(vif.cycle - 1);
     end
+    check_feedback();
   endtask
 
-  // Receive state from the model and the register log: 1 in frame, 0 out of frame, with
-  // the cycle in which the receiver last left frame
-  function automatic bit model_in_frame(longint cycle, output longint left);
-    longint latest;
-    bit in_frame;
-    latest = -1;
-    left = -1;
-    in_frame = 1'b0;
-    foreach (rx_env.predictor.aligner.sync_cycles[i])
-    if (rx_env.predictor.aligner.sync_cycles[i] <= cycle && rx_env.predictor.aligner.sync_cycles[i] > latest) begin
-      latest = rx_env.predictor.aligner.sync_cycles[i];
-      in_frame = 1'b1;
-    end
-    foreach (rx_env.predictor.aligner.lof_events[i])
-    if (rx_env.predictor.aligner.lof_events[i].cycle <= cycle &&
-        rx_env.predictor.aligner.lof_events[i].cycle >= latest) begin
-      latest = rx_env.predictor.aligner.lof_events[i].cycle;
-      in_frame = 1'b0;
-    end
-    foreach (rx_env.predictor.aligner.lof_events[i])
-    if (rx_env.predictor.aligner.lof_events[i].cycle <= cycle && rx_env.predictor.aligner.lof_events[i].cycle > left)
-      left = rx_env.predictor.aligner.lof_events[i].cycle;
-    foreach (srst_cycles[i]) if (srst_cycles[i] <= cycle && srst_cycles[i] > left) left = srst_cycles[i];
-    foreach (srst_cycles[i])
-    if (srst_cycles[i] <= cycle && srst_cycles[i] >= latest) begin
-      latest = srst_cycles[i];
-      in_frame = 1'b0;
-    end
-    return in_frame;
-  endfunction
-
-  // BDI from the model: out of frame, in receive reset or in loss of multiframe, which
-  // changes at the receive boundary of the frame that decides it
-  function automatic bit model_bdi(longint cycle);
-    longint left;
-    bit lomf;
-    lomf = 1'b0;
-    foreach (rx_env.predictor.lomf_changes[i])
-    if (rx_env.predictor.lomf_changes[i].cycle <= cycle) lomf = rx_env.predictor.lomf_changes[i].amount != 0;
-    return !model_in_frame(cycle, left) || lomf;
-  endfunction
-
-  function automatic bit bdi_matches(bit bdi, longint cycle);
-    return bdi == model_bdi(cycle);
-  endfunction
-
-  // Uncorrectable count of the last model frame output since the receiver last left frame
-  function automatic int model_bei(longint cycle, const ref longint ends[$], const ref int counts[$]);
-    int value;
-    longint left;
-    value = 0;
-    if (!model_in_frame(cycle, left)) return 0;
-    foreach (ends[k]) if (ends[k] <= cycle && ends[k] > left) value = counts[k];
-    return value;
-  endfunction
-
-  // BDI and BEI sent on tx_line_data against the receive model, with one delay for every frame
+  // The transmit check compares BDI and BEI of every sent frame with the prediction. Require
+  // that it had frames to compare.
   function automatic void check_feedback();
-    longint ends[$];
-    int counts[$];
-    int found;
-    int first_bad;
-    logic [31:0] ctrl;
-    srst_cycles.delete();
-    ctrl = '0;
-    foreach (env.log.apb[i]) begin
-      if (!env.log.apb[i].write || env.log.apb[i].addr != REG_CTRL) continue;
-      ctrl = merge_write(ctrl, env.log.apb[i].data, env.log.apb[i].strb, write_mask(REG_CTRL));
-      if (ctrl[CTRL_RX_SRST]) srst_cycles.push_back(env.log.apb[i].cycle);
-    end
-    foreach (rx_env.predictor.frames_out[i]) begin
-      ends.push_back(rx_env.predictor.frames_out[i].cycle);
-      counts.push_back(0);
-    end
-    foreach (rx_env.predictor.uncorr[j])
-    foreach (ends[k]) if (ends[k] == rx_env.predictor.uncorr[j].cycle) counts[k] = int'(rx_env.predictor.uncorr[j].amount);
-
-    found = NO_DELAY;
-    first_bad = -1;
-    for (int delay = -FRAME_WORDS; delay <= FRAME_WORDS && found == NO_DELAY; delay++) begin
-      bit ok;
-      ok = 1'b1;
-      foreach (env.scoreboard.feedback[f]) begin
-        longint at;
-        at = longint'(env.scoreboard.feedback[f].cycle - delay);
-        if (!bdi_matches(env.scoreboard.feedback[f].bdi, at) ||
-            env.scoreboard.feedback[f].bei != model_bei(at, ends, counts)) begin
-          ok = 1'b0;
-          if (delay == 0) first_bad = f;
-          break;
-        end
-      end
-      if (ok) found = delay;
-    end
-    env.report.check(env.scoreboard.feedback.size() > 0, "no transmit frame to read BDI and BEI from");
-    env.report.check(found != NO_DELAY, $sformatf(
-                     "BDI and BEI of %0d transmit frames match the receive model at no single delay, first mismatch at zero delay in the frame at cycle %0d",
-                     env.scoreboard.feedback.size(),
-                     first_bad < 0 ? -1 : env.scoreboard.feedback[first_bad].cycle));
-    feedback_lomf_frames = 0;
-    if (found != NO_DELAY) begin
-      foreach (env.scoreboard.feedback[f]) begin
-        longint at;
-        longint left;
-        at = longint'(env.scoreboard.feedback[f].cycle - found);
-        if (model_bdi(at) && model_in_frame(at, left)) feedback_lomf_frames++;
-      end
-      env.report.note($sformatf("BDI and BEI of %0d transmit frames follow the receive model %0d cycles before the frame start, BDI set by loss of multiframe alone in %0d",
-                                env.scoreboard.feedback.size(), found, feedback_lomf_frames));
-    end else begin
-      report_feedback_miss(ends, counts);
-    end
-  endfunction
-
-  // Give the first mismatching frame at the delay that explains the most frames
-  function automatic void report_feedback_miss(const ref longint ends[$], const ref int counts[$]);
-    int best;
-    int fewest;
-    fewest = -1;
-    best = 0;
-    for (int delay = -FRAME_WORDS; delay <= FRAME_WORDS; delay++) begin
-      int wrong;
-      wrong = 0;
-      foreach (env.scoreboard.feedback[f]) begin
-        longint at;
-        at = longint'(env.scoreboard.feedback[f].cycle - delay);
-        if (!bdi_matches(env.scoreboard.feedback[f].bdi, at) ||
-            env.scoreboard.feedback[f].bei != model_bei(at, ends, counts))
-          wrong++;
-      end
-      if (fewest < 0 || wrong < fewest) begin
-        fewest = wrong;
-        best = delay;
-      end
-    end
-    foreach (env.scoreboard.feedback[f]) begin
-      longint at;
-      at = longint'(env.scoreboard.feedback[f].cycle - best);
-      if (bdi_matches(env.scoreboard.feedback[f].bdi, at) &&
-          env.scoreboard.feedback[f].bei == model_bei(at, ends, counts))
-        continue;
-      rx_env.scoreboard.record_failure(env.scoreboard.feedback[f].cycle, $sformatf(
-                                       "BDI %0d BEI %0d", model_bdi(at), model_bei(at, ends, counts)),
-                                       $sformatf("BDI %0d BEI %0d", env.scoreboard.feedback[f].bdi,
-                                                 env.scoreboard.feedback[f].bei));
-      break;
-    end
-    env.report.note($sformatf("BDI and BEI: %0d of %0d transmit frames differ at the best delay %0d, the model changed loss of multiframe %0d times",
-                              fewest, env.scoreboard.feedback.size(), best,
-                              rx_env.predictor.lomf_changes.size()));
+    feedback_lomf_frames = env.scoreboard.feedback_lomf_frames;
+    env.report.check(env.scoreboard.feedback_checked > 0, $sformatf(
+                     "BDI and BEI checked in %0d transmitted frames", env.scoreboard.feedback_checked));
   endfunction
 
   // Require the steady port latency of one W over a few frames

@@ -197,7 +197,7 @@
   endtask
 
   // Start the far end at an offset, then lock the receiver on it
-  task automatic start_far_run(acf_tb_scenario step, bit own_model);
+  task automatic start_far_run(acf_tb_scenario step, bit own_model, int window = GL_WINDOW);
     far_end.shifter.offset = step.offset;
     far_end.chan = 2'(line_random.below(3));
     far_end.enabled = 1'b1;
@@ -207,7 +207,7 @@
                               step.offset));
     env.tx_reset(1'b1);
     rx_reset(1'b1);
-    env.apb.write(REG_RX_CFG, 32'(GL_WINDOW));
+    env.apb.write(REG_RX_CFG, 32'(window));
     env.apb.write(REG_ALIGN_CFG, ALIGN_CFG_RESET);
     env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
     apply_scenario(step);
@@ -222,7 +222,8 @@
     rx_env.read_counters();
   endtask
 
-  // Stop the traffic and let the receive output run out
+  // Stop the traffic and let the receive output run out. The model keeps stepping, because
+  // the transmitted frames up to the final TX_SRST report its state.
   task automatic drain_receive();
     wait_output_phase(POLL_PHASE);
     rx_env.read_counters();
@@ -231,8 +232,6 @@
     pattern_driving = 1'b0;
     env.gcc_sink.ready_percent = 100;
     env.wait_cycles(2 * FRAME_WORDS);
-    rx_env.predicting = 1'b0;
-    own_predicting = 1'b0;
   endtask
 
   // Client words lost on the transmit side, which end to end checks allow
@@ -253,6 +252,8 @@
       env.report.check(1'b0, "no transmit frame 0 found for the run");
       return 1'b0;
     end
+    env.scoreboard.clear_feedback();
+    env.scoreboard.find_sent_frames(epochs);
     epoch = epochs[$];
     epoch.frames = (end_cycle - epoch.t0) / FRAME_WORDS;
 
@@ -513,8 +514,7 @@
                            f, wrong));
           parity_frames++;
         end
-        env.scoreboard.feedback.push_back('{cycle: start, bdi: observed[f].bdi,
-                                            bei: int'(observed[f].bei)});
+        env.scoreboard.check_feedback_frame(start);
         previous = words;
         own_frames++;
       end
@@ -532,6 +532,7 @@
     env.report.note($sformatf(
                     "transmit frames 0..%0d: %0d looped, %0d own, %0d own frames re-encoded",
                     epoch.frames - 1, loop_frames, own_frames, parity_frames));
+    env.scoreboard.report_feedback();
   endfunction
 
   // Line loopback on and off, with client traffic and far-end frames on the receiver
@@ -1025,6 +1026,10 @@
       "gl_line_loopback": test_line_loopback_far();
       "gl_client_loopback": test_client_loopback_far();
       "gl_bdi_bei": test_bdi_bei();
-      default: $fatal(1, "tb_top: unknown test %s", name);
+      default: begin
+        bit found;
+        run_bei_sum_test(name, found);
+        if (!found) $fatal(1, "tb_top: unknown test %s", name);
+      end
     endcase
   endtask

@@ -391,6 +391,7 @@
     env.gcc.enabled = 1'b0;
     env.gcc_sink.ready_percent = 100;
     env.wait_cycles(2 * FRAME_WORDS);
+    env.scoreboard.check_feedback_only(vif.cycle - 1);
     rx_env.predicting = 1'b0;
     rx_env.check_ports();
     rx_env.check_counters();
@@ -878,53 +879,61 @@
                      value, frames_out(), expected));
   endtask
 
-  // The BEI of an output frame is the uncorrectable count of a frame output before it was sent.
-  // Frames that kept an uncorrectable codeword are skipped, because their overhead can be wrong.
+  // BDI and BEI of each output frame against the prediction for the transmit frame that
+  // carried them through the line loop. Frames that kept an uncorrectable codeword are skipped,
+  // because their overhead can be wrong.
   function automatic void check_bei_loop(int first);
     acf_rx_predictor model;
+    epoch_t epochs[$];
     int wrong;
     int nonzero;
     int checked;
+    int unmodelled;
+    longint total;
     model = rx_env.predictor;
     wrong = 0;
     nonzero = 0;
     checked = 0;
+    unmodelled = 0;
+    total = 0;
+    env.scoreboard.clear_feedback();
+    env.scoreboard.build_epochs(vif.cycle - 1, epochs);
+    env.scoreboard.find_sent_frames(epochs);
     foreach (model.model.deframer.frames[k]) begin
       frame_record_t record;
       int sent;
-      int last;
-      bit found;
-      longint counts[$];
+      bit bdi;
+      int bei;
+      bit modelled;
       if (k < first || k >= model.frame_ends.size()) continue;
-      if (acf_tb_rx_env::sum_between(model.uncorr, model.frame_ends[k] - 1, model.frame_ends[k]) != 0)
-        continue;
       record = model.model.deframer.frames[k];
+      if (record.uncorr ||
+          acf_tb_rx_env::sum_between(model.uncorr, model.frame_ends[k] - 1, model.frame_ends[k]) != 0)
+        continue;
       sent = line_t0 + FRAME_WORDS * int'(record.counter);
-      last = -1;
-      foreach (model.frame_ends[j]) if (model.frame_ends[j] < sent) last = j;
-      for (int j = last - 1; j <= last; j++) begin
-        longint amount;
-        if (j < 0) continue;
-        amount = acf_tb_rx_env::sum_between(model.uncorr, model.frame_ends[j] - 1,
-                                             model.frame_ends[j]);
-        counts.push_back(amount > 65535 ? 65535 : amount);
+      env.scoreboard.predict_feedback(sent, bdi, bei, modelled);
+      if (!modelled) begin
+        unmodelled++;
+        continue;
       end
-      if (last < 0) counts.push_back(0);
       checked++;
+      total += record.bei;
       if (record.bei != 0) nonzero++;
-      found = 1'b0;
-      foreach (counts[n]) found |= longint'(record.bei) == counts[n];
-      if (!found) begin
+      if (record.bdi != bdi || int'(record.bei) != bei) begin
         wrong++;
-        if (wrong <= 2)
-          $display("tb_top: FAIL frame %0d sent in cycle %0d carries BEI %0d, last uncorrectable counts %p",
-                   record.counter, sent, record.bei, counts);
+        if (wrong <= 4)
+          $display("tb_top: FAIL frame %0d sent in cycle %0d carries BDI %0d BEI %0d, expected BDI %0d BEI %0d",
+                   record.counter, sent, record.bdi, record.bei, bdi, bei);
       end
     end
+    env.report.check(checked > 0 && unmodelled == 0, $sformatf(
+                     "BEI loop: %0d output frames checked, %0d sent after the receive model stopped",
+                     checked, unmodelled));
     env.report.check(wrong == 0, $sformatf(
-                     "%0d received frames carry a BEI that no earlier output frame counted", wrong));
-    env.report.note($sformatf("BEI loop: %0d clean output frames checked, %0d with nonzero BEI",
-                              checked, nonzero));
+                     "%0d of %0d output frames carry a BDI or BEI other than the prediction for their transmit frame",
+                     wrong, checked));
+    env.report.note($sformatf("BEI loop: %0d clean output frames checked, %0d with nonzero BEI, %0d counts",
+                              checked, nonzero, total));
   endfunction
 
   // Error insertion at a ratio, decoded through the line loop, with PRE_FEC as an estimate

@@ -700,6 +700,7 @@
     env.report.note($sformatf("%0d line errors, %0d burst bits, scenario coverage %.1f%%",
                               line.channel.errors, line.burst_bits,
                               rx_env.scenario.scenario_cg.get_inst_coverage()));
+    env.scoreboard.check_feedback_only(vif.cycle - 1);
   endtask
 
   // Stop the client and GCC sources, count the transmit drops and let the output run out
@@ -708,7 +709,6 @@
     env.gcc.enabled = 1'b0;
     read_tx_drops(drops);
     env.wait_cycles(2 * FRAME_WORDS);
-    rx_env.predicting = 1'b0;
     rx_env.check_ports();
   endtask
 

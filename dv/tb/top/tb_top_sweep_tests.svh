@@ -720,7 +720,6 @@
     env.gcc.enabled = 1'b0;
     env.gcc_sink.ready_percent = 100;
     env.wait_cycles(2 * FRAME_WORDS);
-    own_predicting = 1'b0;
     rx_env.check_ports();
     rx_env.check_counters();
     sweep_check_boundaries();
