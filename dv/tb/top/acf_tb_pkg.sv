@@ -808,9 +808,10 @@ package acf_tb_pkg;
       logic [CHANNELS-1:0] active;
       int mismatches;
 
-      for (int f = 0; f < epoch.frames; f++)
+      for (int f = 0; f <= epoch.frames && f < modes.size(); f++)
       for (int j = 0; j < FRAME_SLOTS; j++)
-      exits[frame_start(epoch, f)+slot_words[j]-latency] = f * FRAME_SLOTS + j;
+      if (f < epoch.frames || frame_start(epoch, f) + slot_words[j] - latency <= epoch.stop)
+        exits[frame_start(epoch, f)+slot_words[j]-latency] = f * FRAME_SLOTS + j;
       foreach (log.client_beats[i])
       if (log.client_beats[i].cycle >= epoch.start && log.client_beats[i].cycle <= epoch.stop)
         beat_at[log.client_beats[i].cycle] = i;
@@ -859,7 +860,7 @@ package acf_tb_pkg;
             data = '0;
             if (final_pass) underruns.push_back('{cycle: c, chan: chan});
           end
-          if (frames.size() != 0) frames[frame].slots[slot] = data;
+          if (frame < frames.size()) frames[frame].slots[slot] = data;
           if (final_pass && present(
                   observed, frame
               ) && slot < observed_slots[frame] && details < MAX_DETAILS * 4) begin
@@ -1124,15 +1125,18 @@ package acf_tb_pkg;
                   ));
 
       // Frame modes and line settings
+      // The mode of the frame after the last is kept for its slots that leave the FIFOs
+      // before a TX_SRST set between its BEI take and its word 0
       sequencer = new();
-      modes = new[epoch.frames];
+      modes = new[epoch.frames + 1];
       cfgs = new[epoch.frames];
       frames = new[epoch.frames];
       observed = new[epoch.frames];
-      for (int f = 0; f < epoch.frames; f++) begin
+      for (int f = 0; f <= epoch.frames; f++) begin
         logic [31:0] tx_cfg;
         tx_cfg = reg_at_frame(epoch, f, REG_TX_CFG);
         modes[f] = sequencer.next_frame(32'(f), tx_cfg[1:0], tx_cfg[2], f == 0);
+        if (f == epoch.frames) break;
         cfgs[f] = line_at_frame(epoch, f);
         frames[f] = new();
         frames[f].counter = 32'(f);

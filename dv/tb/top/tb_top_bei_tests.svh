@@ -201,7 +201,7 @@
   task automatic test_bei_sum_lock();
     int locks;
     watchdog_cycles = 120 * FRAME_WORDS;
-    bei_sum_plan(GL_WINDOW, GL_WINDOW, 2, 6, 50);
+    bei_sum_plan(GL_WINDOW + 1 + line_random.below(2), GL_WINDOW, 2, 6, 80);
     bei_sum_start();
     locks = rx_env.predictor.aligner.sync_cycles.size();
     bei_read_takes(bei_plan.lead_frames + bei_plan.window + 4);
@@ -256,14 +256,32 @@
     bei_sum_finish(1'b1, 0);
   endtask
 
-  // RX_SRST with uncorrectable frames in flight, held over a few frames
+  // RX_SRST a few cycles after an uncorrectable frame finished output and before the next
+  // take, with more such frames in flight, held over a few frames
   task automatic test_bei_sum_rx_srst();
     int start;
-    watchdog_cycles = 100 * FRAME_WORDS;
+    int tries;
+    longint last_end;
+    watchdog_cycles = 120 * FRAME_WORDS;
     bei_sum_plan(GL_WINDOW + 1, GL_WINDOW + 1, 2, 6, 60);
     bei_sum_start();
     bei_read_takes(bei_plan.lead_frames + bei_plan.window + 4);
-    bei_rx_reset_at(1'b1, bei_last_start() + bei_plan.event_phase);
+    last_end = -1;
+    for (tries = 0; tries < 16 && last_end < 0; tries++) begin
+      int stop;
+      stop = bei_next_start - L_BACK - 4;
+      while (vif.cycle < stop && last_end < 0) begin
+        @(negedge vif.clk);
+        if (rx_env.predictor.uncorr.size() != 0 &&
+            rx_env.predictor.uncorr[$].cycle >= longint'(vif.cycle - 2))
+          last_end = rx_env.predictor.uncorr[$].cycle;
+      end
+      if (last_end < 0) bei_read_take();
+    end
+    env.report.check(last_end >= 0, "no uncorrectable frame finished output before a take");
+    env.report.note($sformatf("cycle %0d: an uncorrectable frame finished output, RX_SRST follows",
+                              last_end));
+    bei_rx_reset_at(1'b1, vif.cycle + 2);
     bei_read_takes(bei_plan.hold_frames);
     bei_rx_reset_at(1'b0, bei_last_start() + bei_plan.release_phase);
     bei_read_takes(6 + bei_plan.window + bei_plan.tail_frames);
