@@ -269,14 +269,18 @@
     last_end = -1;
     for (tries = 0; tries < 16 && last_end < 0; tries++) begin
       int stop;
+      int seen;
       stop = bei_next_start - L_BACK - 4;
+      seen = rx_env.predictor.uncorr.size();
       while (vif.cycle < stop && last_end < 0) begin
-        @(negedge vif.clk);
-        if (rx_env.predictor.uncorr.size() != 0 &&
-            rx_env.predictor.uncorr[$].cycle >= longint'(vif.cycle - 2))
-          last_end = rx_env.predictor.uncorr[$].cycle;
+        @(posedge vif.clk);
+        if (rx_env.predictor.uncorr.size() > seen) last_end = rx_env.predictor.uncorr[$].cycle;
       end
-      if (last_end < 0) bei_read_take();
+      if (last_end < 0) begin
+        env.report.note($sformatf("cycle %0d: %0d uncorrectable frames so far, none finished output in this frame",
+                                  vif.cycle, rx_env.predictor.uncorr.size()));
+        bei_read_take();
+      end
     end
     env.report.check(last_end >= 0, "no uncorrectable frame finished output before a take");
     env.report.note($sformatf("cycle %0d: an uncorrectable frame finished output, RX_SRST follows",
