@@ -256,36 +256,27 @@
     bei_sum_finish(1'b1, 0);
   endtask
 
-  // RX_SRST a few cycles after an uncorrectable frame finished output and before the next
-  // take, with more such frames in flight, held over a few frames
+  // RX_SRST written in the cycle in which an uncorrectable frame finishes output, so that the
+  // reset holds before the next take, with more such frames in flight, held over a few frames
   task automatic test_bei_sum_rx_srst();
     int start;
-    int tries;
-    longint last_end;
+    int finish;
     watchdog_cycles = 120 * FRAME_WORDS;
     bei_sum_plan(GL_WINDOW + 1, GL_WINDOW + 1, 2, 6, 60);
+    bei_plan.damaged.delete();
+    for (int f = 0; f < BEI_SUM_FAR_FRAMES; f++) bei_plan.damaged.push_back(f);
+    env.report.note("every far-end frame damaged");
     bei_sum_start();
     bei_read_takes(bei_plan.lead_frames + bei_plan.window + 4);
-    last_end = -1;
-    for (tries = 0; tries < 16 && last_end < 0; tries++) begin
-      int stop;
-      int seen;
-      stop = bei_next_start - L_BACK - 4;
-      seen = rx_env.predictor.uncorr.size();
-      while (vif.cycle < stop && last_end < 0) begin
-        @(posedge vif.clk);
-        if (rx_env.predictor.uncorr.size() > seen) last_end = rx_env.predictor.uncorr[$].cycle;
-      end
-      if (last_end < 0) begin
-        env.report.note($sformatf("cycle %0d: %0d uncorrectable frames so far, none finished output in this frame",
-                                  vif.cycle, rx_env.predictor.uncorr.size()));
-        bei_read_take();
-      end
-    end
-    env.report.check(last_end >= 0, "no uncorrectable frame finished output before a take");
-    env.report.note($sformatf("cycle %0d: an uncorrectable frame finished output, RX_SRST follows",
-                              last_end));
-    bei_rx_reset_at(1'b1, vif.cycle + 2);
+
+    // Output frames end every 320 cycles at a steady W
+    env.report.check(frames_out() > 0, "no output frame before the receive reset");
+    finish = int'(rx_env.predictor.frame_ends[$]) + FRAME_WORDS;
+    while (finish < vif.cycle + 4) finish += FRAME_WORDS;
+    while (bei_next_start - L_BACK + 1 < finish - 3) bei_read_take();
+    bei_rx_reset_at(1'b1, finish);
+    env.report.note($sformatf("RX_SRST written in cycle %0d, the expected end of an output frame, next take in cycle %0d",
+                              finish, bei_next_start - L_BACK + 1));
     bei_read_takes(bei_plan.hold_frames);
     bei_rx_reset_at(1'b0, bei_last_start() + bei_plan.release_phase);
     bei_read_takes(6 + bei_plan.window + bei_plan.tail_frames);
