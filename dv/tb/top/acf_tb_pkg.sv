@@ -557,8 +557,9 @@ package acf_tb_pkg;
     endfunction
 
     // Predict BDI and BEI of the frame with word 0 in a cycle. The BEI sum runs from the take
-    // of the last frame sent before it, or from R after rst_n. Frames that are not sent are
-    // predicted as well, because their overhead still feeds the parity of the next block.
+    // of the last frame sent before it, or from R after rst_n. The overhead of a frame hidden by
+    // the PRBS generator or line loopback is not specified, but it still feeds the parity of
+    // the next block, so it is predicted as if the frame were sent.
     function void predict_feedback(int start, output bit bdi, output int bei, output bit modelled);
       longint after;
       longint sum;
