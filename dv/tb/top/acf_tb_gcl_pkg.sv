@@ -100,6 +100,7 @@ package acf_tb_gcl_pkg;
     rand int tail_frames;
     rand int event_phase;
     rand int release_phase;
+    rand int far_phase;
     acf_tb_random random;
     int damaged[$];
 
@@ -113,6 +114,7 @@ package acf_tb_gcl_pkg;
       tail_frames inside {[6 : 12]};
       event_phase inside {[20 : 290]};
       release_phase inside {[20 : 300]};
+      far_phase inside {[0 : FRAME_WORDS - 1]};
     }
 
     function new(int seed);
@@ -128,9 +130,9 @@ package acf_tb_gcl_pkg;
 
     function string describe();
       return $sformatf(
-          "W %0d then %0d, %0d squares in %0d%% of the far-end frames, event after %0d frames at phase %0d, held %0d frames, released at phase %0d, %0d frames after",
-          window, window_after, squares, damage_percent, lead_frames, event_phase, hold_frames,
-          release_phase, tail_frames);
+          "W %0d then %0d, %0d squares in %0d%% of the far-end frames, far end from word %0d, event after %0d frames at phase %0d, held %0d frames, released at phase %0d, %0d frames after",
+          window, window_after, squares, damage_percent, far_phase, lead_frames, event_phase,
+          hold_frames, release_phase, tail_frames);
     endfunction
   endclass
 

@@ -684,6 +684,7 @@ package acf_tb_pkg;
         apb_access_t access;
         access = log.apb[i];
         if (!access.write || access.slverr || access.addr != REG_CTRL) continue;
+        if (access.cycle < log.reset_release) continue;
         ctrl = merge_write(ctrl, access.data, access.strb, write_mask(REG_CTRL));
         if (ctrl[CTRL_TX_SRST] && !in_reset) begin
           epoch.stop = access.cycle;
@@ -753,6 +754,7 @@ package acf_tb_pkg;
         apb_access_t access;
         access = log.apb[i];
         if (!access.write || access.slverr || access.addr != addr) continue;
+        if (access.cycle < log.reset_release) continue;
         if (access.cycle > epoch.stop || effect_frame(epoch, access.cycle) > frame) continue;
         value = merge_write(value, access.data, access.strb, write_mask(addr));
       end

@@ -33,6 +33,8 @@
           gcc_overflow == 0;
         } == 0)
       env.abort("scenario constraints failed");
+    // Start the far end inside a frame, which moves the output frame ends against the takes
+    far_end.word = bei_plan.far_phase;
     far_end.squares = bei_plan.squares;
     foreach (bei_plan.damaged[i])
       far_end.square_counters.push_back(int'(far_end.counter) + bei_plan.damaged[i]);
