@@ -661,14 +661,20 @@ package acf_tb_pkg;
                   feedback_saturated, feedback_bei_total));
     endfunction
 
-    // BDI and BEI alone, for runs that do not replay the whole transmit line
-    function void check_feedback_only(int end_cycle);
-      epoch_t epochs[$];
+    // List the sent frames of the epochs and check their BDI and BEI. The replay of an epoch
+    // takes the overhead of its frames from the same prediction.
+    function void check_feedback_epochs(const ref epoch_t epochs[$], input int end_cycle);
       clear_feedback();
-      build_epochs(end_cycle, epochs);
       find_sent_frames(epochs);
       check_feedback_frames(epochs, end_cycle);
       report_feedback();
+    endfunction
+
+    // BDI and BEI alone, for runs that do not replay the whole transmit line
+    function void check_feedback_only(int end_cycle);
+      epoch_t epochs[$];
+      build_epochs(end_cycle, epochs);
+      check_feedback_epochs(epochs, end_cycle);
     endfunction
 
     // Split the run into transmit epochs at every TX_SRST
@@ -1348,11 +1354,8 @@ package acf_tb_pkg;
 
     function void check_all(int end_cycle);
       epoch_t epochs[$];
-      clear_feedback();
       build_epochs(end_cycle, epochs);
-      find_sent_frames(epochs);
-      check_feedback_frames(epochs, end_cycle);
-      report_feedback();
+      check_feedback_epochs(epochs, end_cycle);
       foreach (epochs[e]) begin
         if (epochs[e].t0 < 0) begin
           report.check(

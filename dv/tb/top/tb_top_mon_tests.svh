@@ -602,6 +602,7 @@
     last = env.log.apb[$].cycle;
     env.report.note("checking the transmit line against the model");
     env.scoreboard.build_epochs(end_cycle, epochs);
+    env.scoreboard.check_feedback_epochs(epochs, end_cycle);
     foreach (epochs[e]) begin
       if (epochs[e].t0 < 0) continue;
       env.scoreboard.check_epoch(epochs[e], e);
@@ -936,6 +937,7 @@
     // Transmit events from the replay of the transmitter
     env.report.note("checking the transmit line against the model");
     env.scoreboard.build_epochs(last, epochs);
+    env.scoreboard.check_feedback_epochs(epochs, last);
     foreach (epochs[e]) begin
       if (epochs[e].t0 < 0) continue;
       env.scoreboard.check_epoch(epochs[e], e);
