@@ -122,7 +122,7 @@ figures of the model.
 | The flip-map bank is proved on two mask bits of one watched word | The proof replaces the RAM by a model that keeps mask bits 0 and 1. The bank treats every bit alike |
 | M26 is waived as equivalent by reasoning | Its miter (`make mutant-equiv`) passes the base case, and the induction step had not finished after 30 minutes |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant. Verilator's lint reports it |
-| The RTL does not yet send the BEI sum | The interface specification (section Counter and interrupt timing) has each transmit frame carry the sum of the uncorrectable counts finished since the BEI take of the last frame sent, saturating at 65,535. The RTL still sends the count of the last frame output, which repeats a count while the receive output pauses, skips counts while it catches up and drops the counts of frames that TX_SRST, the PRBS generator or line loopback keep from being sent. Every top-level test that sees the transmit line now compares BDI and BEI of each sent frame with the prediction from the receive model, to the cycle, so such a test fails on BEI alone when its run meets one of these cases (`rx_random_resets`). The `gl_bei_sum_*` tests that fail for this reason are flagged as known in the test list until the framer sends the sum |
+| The RTL does not yet send the BEI sum | The interface specification (section Counter and interrupt timing) has each transmit frame carry the sum of the uncorrectable counts finished since the BEI take of the last frame sent, saturating at 65,535. The RTL still sends the count of the last frame output, which repeats a count while the receive output pauses, skips counts while it catches up and drops the counts of frames that TX_SRST, the PRBS generator or line loopback keep from being sent. Every top-level test that sees the transmit line now compares BDI and BEI of each sent frame with the prediction from the receive model, to the cycle, so such a test fails on BEI alone when its run meets one of these cases (`rx_random_resets`, `rx_random_steps`, `rx_random_gcc_slow`, `rx_relock_2e-3`, `rx_flush_w2`, `rx_flush_w6` and `rs_tx_srst` on their seeds). The `gl_bei_sum_*` tests that fail for this reason are flagged as known in the test list until the framer sends the sum |
 | A receive boundary in the cycle of an epoch start is not reached by a test | It cannot be reached at the ports. Only full catch-up frames move the boundary against the epochs, by 18 cycles each, so it meets an epoch start after 92 of them in a row, but the latency between W = 2 and W = 6 allows at most 71. Lock, RX_SRST and loss of frame restart the output on time. This is reasoned from the specification's timing and was not shown by a test. `rx_bound_w` loads W two cycles before and after an epoch start, the closest phases that occur, and `dec_core_w_at_start` changes W exactly at each epoch start at the core's ports |
 | Some requests that meet are not placed to the cycle | No test makes these pairs meet in the cycle that the interface specification names: a transmit shadow written in its load cycle or under TX_SRST, an `s_client` word or `s_gcc` byte in the cycle of the CTRL write that sets TX_SRST, an `s_client` word in the cycle slot 0 leaves its FIFO at a switch, an `s_gcc` byte in a cycle that starts with 256 unassigned bytes while the snapshot takes bytes, loss of frame decided in the cycle of an RX_SRST write, and ERR_RATIO_EN and ERR_BURST_EN on one line bit. Three more occur only by chance in random traffic, where the replays and FIFO checkers judge them: an `s_client` word for a full FIFO in the cycle a word leaves it, a received GCC byte for a full FIFO while `m_gcc` takes one, and a byte on `m_gcc` in the cycle of an RX_SRST write. |
 | `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 10,039 s of CPU on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
