@@ -1349,12 +1349,14 @@ package acf_tb_pkg;
         for (int c = set_cycle + 1; c <= last; c++) begin
           bit loop;
           line_t expected;
-          if (c == set_cycle + 1) begin
+          // The line stage takes the shadow in every cycle of the reset, and the shadow loads
+          // in every cycle from set_cycle + 1, so a write in w reaches the line in w + 4
+          if (c <= set_cycle + 3) begin
             loop = frame_loop;
           end else begin
             logic [31:0] line;
             int written_by;
-            written_by = c - 2 < release_cycle - 1 ? c - 2 : release_cycle - 1;
+            written_by = c - 4 < release_cycle - 2 ? c - 4 : release_cycle - 2;
             line = reset_value(REG_LINE_CFG);
             foreach (log.apb[i])
             if (log.apb[i].write && !log.apb[i].slverr && log.apb[i].addr == REG_LINE_CFG &&
