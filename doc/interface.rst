@@ -1480,7 +1480,9 @@ framer has started is not sent when the CTRL write that sets TX_SRST
 completes in t + 1 .. T(f) - 1, so that the reset holds the path in T(f), or
 when PRBS_GEN_EN or LINE_LOOPBACK in use for the frame is one (section Shadow
 copies). Its taken sum then returns to the sum, so the next frame sent
-carries it. A write that sets TX_SRST in T(f) or later leaves frame f sent.
+carries it. A frame that PRBS_GEN_EN or LINE_LOOPBACK keeps off the line is
+still formed and encoded with the BDI and BEI that the rule gives it, so the
+parity of the next frame covers those values (section Component code). A write that sets TX_SRST in T(f) or later leaves frame f sent.
 
 So the BEI of a sent frame f equals the increase of UNCORR first shown by
 reads in cycles t(p) + 2 .. t + 1, short of saturation. The sum is kept and
