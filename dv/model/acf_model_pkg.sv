@@ -495,10 +495,11 @@ package acf_model_pkg;
       cfg = next;
     endfunction
 
+    // Advance the generator and the error groups under loopback too, because
+    // both run on behind the looped words as if their own words were sent
     function line_t word(line_t encoded, line_t looped, int index);
       line_t value;
       line_t flips;
-      if (cfg.loopback) return looped;
       value = cfg.prbs_en ? prbs.next_word() : encoded;
       flips = '0;
       if (cfg.ratio_en) begin
@@ -511,6 +512,7 @@ package acf_model_pkg;
       if (cfg.burst_en && index == cfg.burst_word)
         for (int b = cfg.burst_pos; b < cfg.burst_pos + cfg.burst_len && b < LINE_W; b++)
         flips[b] = 1'b1;
+      if (cfg.loopback) return looped;
       return value ^ flips;
     endfunction
   endclass
