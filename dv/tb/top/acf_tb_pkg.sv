@@ -201,6 +201,9 @@ package acf_tb_pkg;
   // Everything seen at the ports
   class acf_tb_log;
     line_t tx_words[int];
+    // Kept only on request, for the line loopback checks
+    line_t rx_words[int];
+    bit keep_rx_words;
     client_beat_t client_beats[$];
     client_stall_t client_stalls[$];
     gcc_beat_t gcc_beats[$];
@@ -428,6 +431,7 @@ package acf_tb_pkg;
         @(posedge vif.clk);
         cycle = vif.cycle;
         log.tx_words[cycle] = vif.tx_line_data;
+        if (log.keep_rx_words) log.rx_words[cycle] = vif.rx_line_data;
         if (vif.s_client_tvalid === 1'b1) begin
           if (vif.s_client_tready === 1'b1) begin
             log.client_beats.push_back('{cycle: cycle, data: vif.s_client_tdata,
@@ -847,7 +851,7 @@ package acf_tb_pkg;
         if ((c - epoch.t0 - offset) % FRAME_WORDS == 0 && c - offset > epoch.t0 &&
             (c - offset - epoch.t0) / FRAME_WORDS < cfgs.size())
           line.start_frame(cfgs[(c-offset-epoch.t0)/FRAME_WORDS]);
-        expected = line.word(encoded[c], '0, word);
+        expected = line.word(encoded[c], log.rx_words.exists(c - 2) ? log.rx_words[c-2] : '0, word);
         if (c < first_cycle) continue;
         if (expected != log.tx_words[c]) begin
           mismatches++;
@@ -1205,6 +1209,8 @@ package acf_tb_pkg;
     acf_tx_scoreboard scoreboard;
     logic [31:0] ctrl;
     string test_name;
+    // Last cycle that tx_finish checked
+    int finish_cycle;
 
     function new(tb_vif_t vif_in, int seed, string name);
       test_name = name;
@@ -1300,16 +1306,15 @@ package acf_tb_pkg;
 
     // Stop traffic, freeze the counters under reset and run the scoreboard
     task tx_finish();
-      int end_cycle;
       client.enabled = 1'b0;
       gcc.enabled = 1'b0;
       wait_phase(160);
       tx_reset(1'b1);
-      end_cycle = log.apb[$].cycle;
+      finish_cycle = log.apb[$].cycle;
       wait_cycles(20);
       clear_tx_counters();
       report.note("checking the transmit line against the model");
-      scoreboard.check_all(end_cycle);
+      scoreboard.check_all(finish_cycle);
     endtask
   endclass
 

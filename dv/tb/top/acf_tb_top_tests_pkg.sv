@@ -40,6 +40,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_bound_tests.svh"
 `include "tb_top_sweep_tests.svh"
 `include "tb_top_pre_fec_tests.svh"
+`include "tb_top_loop_tests.svh"
 
     function new(virtual acf_tb_if vif);
       this.vif = vif;
@@ -87,7 +88,9 @@ package acf_tb_top_tests_pkg;
         if (!found) run_pre_fec_test(test_name, found);
         if (!found) run_rx_test(test_name);
       end else begin
-        run_tx_test(test_name);
+        bit found;
+        run_loop_test(test_name, found);
+        if (!found) run_tx_test(test_name);
       end
 
       // Fail a receive test whose bound checkers saw none of its client words
