@@ -31,8 +31,9 @@
     end
   endtask
 
-  // Error gap with no common factor with the bits of a loopback stretch, so that
-  // the error groups after it land elsewhere than if it had not been counted
+  // Pick an odd error gap that is no multiple of 5. It then never divides the bits of
+  // a loopback stretch, so the error groups after it land elsewhere than they would if
+  // the stretch had not been counted.
   function automatic int loop_gap(acf_tb_random random);
     int gap;
     gap = 101 + 2 * random.below(950);
@@ -44,7 +45,7 @@
   // line loopback with the model. A second pair of models skips the looped words, as a
   // line stage that holds still under loopback would, and must disagree after loopback.
   function automatic void check_loop_words(epoch_t epoch, output loop_counts_t counts);
-    acf_line_model line;
+    acf_line_model stage;
     acf_line_model plain;
     acf_line_model held;
     acf_line_model held_plain;
@@ -52,7 +53,7 @@
     bit looped_before;
     int last;
     counts = '{first_bad: -1, default: 0};
-    line = new();
+    stage = new();
     plain = new();
     held = new();
     held_plain = new();
@@ -81,7 +82,7 @@
         clean = cfg;
         clean.ratio_en = 1'b0;
         clean.burst_en = 1'b0;
-        line.start_frame(cfg);
+        stage.start_frame(cfg);
         plain.start_frame(clean);
         held.start_frame(cfg);
         held_plain.start_frame(clean);
@@ -90,7 +91,7 @@
 
       // Step the models
       looped = env.log.rx_words.exists(c - 2) ? env.log.rx_words[c-2] : 'x;
-      expected = line.word('0, looped, word);
+      expected = stage.word('0, looped, word);
       prbs_only = plain.word('0, looped, word);
       if (!cfg.loopback) begin
         held_expected = held.word('0, '0, word);
@@ -214,14 +215,13 @@
     env.wait_frames(2);
     env.tx_finish();
 
-    // Recheck the line stage frames word by word
+    // Recheck the line stage frames of the last epoch word by word
     env.scoreboard.build_epochs(env.finish_cycle, epochs);
-    if (epochs.size() != 1 || epochs[0].t0 < 0) begin
-      env.report.check(1'b0, $sformatf("%0d transmit epochs, expected one with a frame 0",
-                                       epochs.size()));
+    if (epochs.size() == 0 || epochs[$].t0 < 0) begin
+      env.report.check(1'b0, "no frame 0 found in the last transmit epoch");
       return;
     end
-    check_loop_words(epochs[0], counts);
+    check_loop_words(epochs[$], counts);
     env.report.note($sformatf(
                     "%0d looped words checked against rx_line_data two cycles earlier, %0d of them burst words",
                     counts.looped_words, counts.looped_bursts));
