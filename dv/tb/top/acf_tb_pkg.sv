@@ -1066,7 +1066,7 @@ package acf_tb_pkg;
         if ((c - epoch.t0 - offset) % FRAME_WORDS == 0 && c - offset > epoch.t0 &&
             (c - offset - epoch.t0) / FRAME_WORDS < cfgs.size())
           line.start_frame(cfgs[(c-offset-epoch.t0)/FRAME_WORDS]);
-        expected = line.word(encoded[c], '0, word);
+        expected = line.word(encoded[c], log.rx_words.exists(c - 2) ? log.rx_words[c-2] : '0, word);
         if (c < first_cycle) continue;
         if (expected != log.tx_words[c]) begin
           mismatches++;
@@ -1489,6 +1489,8 @@ package acf_tb_pkg;
     acf_tx_scoreboard scoreboard;
     logic [31:0] ctrl;
     string test_name;
+    // Last cycle that tx_finish checked
+    int finish_cycle;
 
     function new(tb_vif_t vif_in, int seed, string name);
       test_name = name;
@@ -1584,16 +1586,15 @@ package acf_tb_pkg;
 
     // Stop traffic, freeze the counters under reset and run the scoreboard
     task tx_finish();
-      int end_cycle;
       client.enabled = 1'b0;
       gcc.enabled = 1'b0;
       wait_phase(160);
       tx_reset(1'b1);
-      end_cycle = log.apb[$].cycle;
+      finish_cycle = log.apb[$].cycle;
       wait_cycles(20);
       clear_tx_counters();
       report.note("checking the transmit line against the model");
-      scoreboard.check_all(end_cycle);
+      scoreboard.check_all(finish_cycle);
     endtask
   endclass
 

@@ -43,6 +43,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_sweep_tests.svh"
 `include "tb_top_pre_fec_tests.svh"
 `include "tb_top_meet_rx_tests.svh"
+`include "tb_top_loop_tests.svh"
 
     function new(virtual acf_tb_if vif);
       this.vif = vif;
@@ -93,7 +94,9 @@ package acf_tb_top_tests_pkg;
       end else if (test_name.substr(0, 7) == "tx_meet_") begin
         run_tx_meet_test(test_name);
       end else begin
-        run_tx_test(test_name);
+        bit found;
+        run_loop_test(test_name, found);
+        if (!found) run_tx_test(test_name);
       end
 
       // Fail a receive test whose bound checkers saw none of its client words
