@@ -78,6 +78,9 @@ PNR_UTIL_acf_dec_lane := 25
 
 # Place the RAM macros by script, because the macro placer did not finish
 PNR_MACROS_acf_fm_bank := syn/pnr/macro_edge.tcl
+# The macro placer left the delay line's 40 macros with channels that the
+# power grid could not repair, so they are stacked by the same script
+PNR_MACROS_acf_delay_line := syn/pnr/macro_edge.tcl
 
 # Transmit and receive datapath units, which have no layout yet, smallest first
 # by generic cell count. The slot selection and the transmit gearbox are the two

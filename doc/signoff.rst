@@ -1155,6 +1155,18 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 8
      - 19,987 / 0
      - 0
+   * - acf_dec_lane
+     - TAG_W 6, at 25%
+     - c819191
+     - 25,729
+     - 2,668
+     - 0
+     - 435
+     - 64
+     - 1,449
+     - 27
+     - 24,194 / 0
+     - 0
 
 Units whose pins need more die edge than their cells give are placed at a lower
 core utilization, which the Makefile sets per unit with a reason. The units
