@@ -123,4 +123,6 @@ figures of the model.
 | M26 is waived as equivalent by reasoning | Its miter (`make mutant-equiv`) passes the base case, and the induction step had not finished after 30 minutes |
 | `make elab` does not flag an undriven `logic` variable | `read_slang` gives it a constant. Verilator's lint reports it |
 | A receive boundary in the cycle of an epoch start is not reached by a test | It cannot be reached at the ports. Only full catch-up frames move the boundary against the epochs, by 18 cycles each, so it meets an epoch start after 92 of them in a row, but the latency between W = 2 and W = 6 allows at most 71. Lock, RX_SRST and loss of frame restart the output on time. This is reasoned from the specification's timing and was not shown by a test. `rx_bound_w` loads W two cycles before and after an epoch start, the closest phases that occur, and `dec_core_w_at_start` changes W exactly at each epoch start at the core's ports |
+| Some testbench checks are weaker than they look | After `check_ports` the receive model keeps comparing `m_client`, but a later mismatch is printed and not counted. `check_ports` does not fail on expected `m_gcc` bytes still queued at the end of a test. `acf_gcc_rx_fifo_chk` judges the FIFO against its own reset input, not the cycle of the CTRL write, so only the port checks of `rx_meet_gcc_srst` and the reset tests place RX_SRST against the FIFO. The function that decides which transmit frame a register write reaches gives frame 0 for a write completing in c' or c' + 1 after a TX_SRST, where the interface specification gives frame 1. No test writes there, because APB accesses around the release are spaced further apart |
+| Line loopback is tested with the PRBS generator and error insertion in one scenario | `tx_loop_prbs_err` switches loopback on and off over both, on one seed and at 1x400G. A change of ERR_GAP or PRBS_GEN_EN during loopback, TX_SRST with the generator and loopback both on, and frame 0 of a reset that starts under loopback are not tested |
 | `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run takes 10,039 s of CPU on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
