@@ -592,6 +592,8 @@ package acf_tb_rx_pkg;
     longint corrected_bits;
     int highest_w;
     core_flush_t core_flushes[$];
+    // Cycle c of the CTRL write that set RX_SRST, until the model has stepped c + 1
+    longint srst_written;
 
     function new(acf_bch code, acf_tx_model tx, acf_tb_report report_in);
       model = new(code, tx);
@@ -615,6 +617,30 @@ package acf_tb_rx_pkg;
       corrected_bits = 0;
       highest_w = 0;
       boundary_due = -1;
+      srst_written = -1;
+    endfunction
+
+    // Keep the count of a step only if its increment cycle, the cycle before the first read
+    // that shows it, is no later than the last one counted. A step that is not counted keeps
+    // its cycle with amount zero, because the model event itself still happened.
+    static function void drop_uncounted(ref count_step_t steps[$], input int show,
+                                        input longint last_counted);
+      for (int i = steps.size() - 1; i >= 0; i--) begin
+        if (steps[i].cycle + show - 1 <= last_counted) break;
+        steps[i].amount = 0;
+      end
+    endfunction
+
+    // Apply the increment-cycle rule of RX_SRST once the model has stepped c + 1. The PRBS
+    // checker is not part of the receive model and keeps counting.
+    function void drop_after_srst(longint cycle);
+      drop_uncounted(corr_ones, SHOW_CORR, cycle);
+      drop_uncounted(corr_zeros, SHOW_CORR, cycle);
+      drop_uncounted(uncorr, SHOW_FRAME_END, cycle);
+      drop_uncounted(frames_out, SHOW_FRAME_END, cycle);
+      drop_uncounted(deferred, SHOW_DEFERRED - MODEL_DEFERRED_LAG, cycle);
+      drop_uncounted(bei, SHOW_BEI, cycle);
+      drop_uncounted(aligner.lof_events, SHOW_LOF, cycle);
     endfunction
 
     // Expect the GCC bytes of a frame once its GCC words are out of the window
@@ -725,6 +751,7 @@ package acf_tb_rx_pkg;
         model.core.now = cycle;
         started = 1'b1;
       end
+      if (srst_next && !srst) srst_written = cycle;
       if (srst && !srst_before) empty_gcc_fifo(cycle);
       if (srst || srst_next) drop_in_flight(cycle);
       srst_before = srst;
@@ -836,6 +863,12 @@ package acf_tb_rx_pkg;
                      "cycle %0d: the model decides loss of multiframe %0d at the end of frame %0d, %0d at its start",
                      cycle, model.deframer.frames[$].lomf, model.deframer.frames[$].counter,
                      lomf_now));
+      end
+
+      // Count what RX_SRST still lets through, with every output of c + 1 in
+      if (srst_written >= 0 && cycle == srst_written + 1) begin
+        if (srst) drop_after_srst(cycle);
+        srst_written = -1;
       end
     endfunction
   endclass

@@ -305,11 +305,15 @@
     bit last_lomf;
     model = rx_env.predictor;
     bits = '0;
-    foreach (model.uncorr[i]) if (model.uncorr[i].cycle > mark.cycle) bits[irq_bit["UNCORR"]] = 1'b1;
-    foreach (model.deferred[i]) if (model.deferred[i].cycle > mark.cycle) bits[irq_bit["DEFER"]] = 1'b1;
+    foreach (model.uncorr[i])
+      if (model.uncorr[i].cycle > mark.cycle && model.uncorr[i].amount != 0) bits[irq_bit["UNCORR"]] = 1'b1;
+    foreach (model.deferred[i])
+      if (model.deferred[i].cycle > mark.cycle && model.deferred[i].amount != 0) bits[irq_bit["DEFER"]] = 1'b1;
     foreach (model.aligner.lof_events[i])
-      if (model.aligner.lof_events[i].cycle > mark.cycle) bits[irq_bit["LOF"]] = 1'b1;
-    foreach (model.bei[i]) if (model.bei[i].cycle > mark.cycle) bits[irq_bit["BEI"]] = 1'b1;
+      if (model.aligner.lof_events[i].cycle > mark.cycle && model.aligner.lof_events[i].amount != 0)
+        bits[irq_bit["LOF"]] = 1'b1;
+    foreach (model.bei[i])
+      if (model.bei[i].cycle > mark.cycle && model.bei[i].amount != 0) bits[irq_bit["BEI"]] = 1'b1;
     last_bdi = 1'b0;
     last_lomf = 1'b0;
     foreach (model.model.deframer.frames[k]) begin

@@ -1,7 +1,11 @@
 // Receive requests that meet, placed to the cycle
 
   localparam int MEET_W = 2;
-  localparam int MEET_OFFSETS[3] = '{-1, 0, 1};
+  localparam int MEET_RX_OFFSETS[3] = '{-1, 0, 1};
+  // CTRL write that sets RX_SRST, in cycles after L(m) of the marker that declares loss of
+  // frame. The loss is counted from L(m) + 4 on, because LOF_EVENTS shows it in L(m) + 6.
+  localparam int MEET_LOF_WRITES[4] = '{3, 4, 5, 1};
+  localparam int MEET_LOF_COUNTED_FROM = 4;
   localparam int MEET_MARKER_BITS = 16;
   localparam int MEET_POLL_PHASE = 150;
   localparam int MEET_RESET_CYCLES = 60;
@@ -29,6 +33,7 @@
   int meet_take_cycle;
   meet_port_t meet_ports[int];
   int meet_subcases;
+  int meet_planned;
 
   // Drive m_gcc_tready after the plain sink: high while fewer bytes were taken than allowed,
   // and in one chosen cycle
@@ -65,7 +70,7 @@
   endfunction
 
   // Lock at W = 2 on a clean line with GCC at 256 bytes a frame
-  task automatic meet_start(bit full_gcc);
+  task automatic meet_rx_start(bit full_gcc);
     if (full_gcc) begin
       if (rx_env.scenario.randomize() with {
             w == MEET_W;
@@ -100,7 +105,8 @@
   function automatic bit meet_irq_model(const ref count_step_t steps[$], input int show,
                                         input int cleared, input int cycle);
     foreach (steps[i])
-      if (steps[i].cycle + show > cleared && steps[i].cycle + show <= cycle) return 1'b1;
+      if (steps[i].amount != 0 && steps[i].cycle + show > cleared && steps[i].cycle + show <= cycle)
+        return 1'b1;
     return 1'b0;
   endfunction
 
@@ -142,9 +148,9 @@
                                        "%s %0d", what, got));
   endfunction
 
-  // Damage the marker of a later frame, so that it declares loss of frame with N_LOSS of one
-  // in the cycle that the CTRL write setting RX_SRST completes, offset by a cycle either way
-  task automatic meet_lof_case(int offset);
+  // Damage the marker of a later frame, so that it declares loss of frame with N_LOSS of one,
+  // and complete the CTRL write that sets RX_SRST a chosen number of cycles after the marker
+  task automatic meet_lof_case(int after_marker);
     int locks;
     int losses;
     int counter;
@@ -154,6 +160,7 @@
     int release_cycle;
     int lock_cycle;
     int found;
+    bit counted;
     logic [31:0] status;
     timed_access_t plan[$];
     timed_access_t done[$];
@@ -167,41 +174,51 @@
     counter = line.frame_counter + 2;
     marker = meet_marker_of(counter);
     line.add_row_burst(counter, 0, 0, MEET_MARKER_BITS);
-    write = marker + MEET_LOF_DECIDE + offset;
-    env.report.note($sformatf("loss of frame at the marker of frame %0d in cycle %0d, decided in %0d, CTRL write due in %0d",
-                              counter, marker, marker + MEET_LOF_DECIDE, write));
+    write = marker + after_marker;
+    counted = after_marker >= MEET_LOF_COUNTED_FROM;
+    env.report.note($sformatf("loss of frame at the marker of frame %0d in cycle %0d, decided in %0d, CTRL write due in %0d, %s",
+                              counter, marker, marker + MEET_LOF_DECIDE, write,
+                              counted ? "counted" : "not counted"));
 
     // Clear bit 5 and start LOF_EVENTS afresh
     env.apb.write(reg_irq_status, 32'h1 << irq_bit["LOF"]);
     cleared = last_access();
     rx_env.read_counter(REG_LOF_EVENTS);
 
-    // Read LOF_EVENTS, set RX_SRST, then read LOF_EVENTS, IRQ_STATUS and STATUS back to back
+    // Read LOF_EVENTS, set RX_SRST, then read back to back. The last two reads come after
+    // L(m) + 6 in every placement, so they show the loss if it is counted.
     env.ctrl[CTRL_RX_SRST] = 1'b1;
     plan.push_back(timed_read(write - 2, REG_LOF_EVENTS, "LOF_EVENTS before the write"));
     plan.push_back(timed_write(write, REG_CTRL, env.ctrl, "RX_SRST set"));
     plan.push_back(timed_read(write + 2, REG_LOF_EVENTS, "LOF_EVENTS after the write"));
-    plan.push_back(timed_read(write + 4, reg_irq_status, "IRQ_STATUS"));
-    plan.push_back(timed_read(write + 6, reg_status, "STATUS"));
+    plan.push_back(timed_read(write + 4, reg_status, "STATUS"));
+    plan.push_back(timed_read(write + 6, reg_irq_status, "IRQ_STATUS"));
+    plan.push_back(timed_read(write + 8, REG_LOF_EVENTS, "LOF_EVENTS late"));
     timed_accesses(plan, done);
     env.wait_cycles(MEET_IRQ_AFTER);
 
-    // The model declared the loss at that marker, and the write met its decision
+    // The model declared the loss at that marker, and the write completed in the planned cycle
     found = -1;
     for (int i = losses; i < rx_env.predictor.aligner.lof_events.size(); i++)
       if (rx_env.predictor.aligner.lof_events[i].cycle == marker) found = i;
     env.report.check(found >= 0 && rx_env.predictor.aligner.lof_events.size() == losses + 1,
                      $sformatf("model: %0d losses of frame after cycle %0d, none at the damaged marker in %0d",
                                rx_env.predictor.aligner.lof_events.size() - losses, cleared, marker));
-    env.report.check(done[1].cycle - (marker + MEET_LOF_DECIDE) == offset, $sformatf(
-                     "CTRL write in cycle %0d, %0d cycles from the decision in %0d, planned %0d",
-                     done[1].cycle, done[1].cycle - (marker + MEET_LOF_DECIDE),
-                     marker + MEET_LOF_DECIDE, offset));
-    env.report.note($sformatf("meet %0d: loss of frame decided in cycle %0d (marker %0d + %0d), RX_SRST written in %0d",
-                              offset, marker + MEET_LOF_DECIDE, marker, MEET_LOF_DECIDE,
-                              done[1].cycle));
+    env.report.check(done[1].cycle - marker == after_marker, $sformatf(
+                     "CTRL write in cycle %0d, L(m) + %0d for the marker in %0d, planned L(m) + %0d",
+                     done[1].cycle, done[1].cycle - marker, marker, after_marker));
+    env.report.note($sformatf("meet L(m) + %0d: marker in cycle %0d, loss decided in %0d, RX_SRST written in %0d, increment cycle %0d against c + 1 = %0d",
+                              after_marker, marker, marker + MEET_LOF_DECIDE, done[1].cycle,
+                              marker + SHOW_LOF - 1, done[1].cycle + 1));
 
-    // LOF_EVENTS and bit 5 against the model, which counts the loss in every placement
+    // The model itself follows the rule for this placement
+    if (found >= 0)
+      env.report.check(rx_env.predictor.aligner.lof_events[found].amount == longint'(counted), $sformatf(
+                       "model: loss at L(m) = %0d with the write in L(m) + %0d counts %0d, expected %0d",
+                       marker, after_marker, rx_env.predictor.aligner.lof_events[found].amount,
+                       counted));
+
+    // LOF_EVENTS and bit 5 against the model
     rx_env.note_counter_read(REG_LOF_EVENTS, done[0].data, done[0].cycle);
     meet_check_read(done[0].cycle, "LOF_EVENTS", done[0].data,
                     meet_count_since(REG_LOF_EVENTS, rx_env.predictor.aligner.lof_events, SHOW_LOF));
@@ -209,19 +226,30 @@
     meet_check_read(done[2].cycle, "LOF_EVENTS", done[2].data,
                     meet_count_since(REG_LOF_EVENTS, rx_env.predictor.aligner.lof_events, SHOW_LOF));
     env.report.check(meet_count_since(REG_LOF_EVENTS, rx_env.predictor.aligner.lof_events,
-                                      SHOW_LOF) == 1, "model: the loss is not counted by the read after the write");
-    meet_check_read(done[3].cycle, "IRQ_STATUS bit 5", done[3].data[irq_bit["LOF"]],
+                                      SHOW_LOF) == longint'(counted && done[2].cycle >= marker + SHOW_LOF),
+                     "model: LOF_EVENTS after the write disagrees with the placement");
+    rx_env.note_counter_read(REG_LOF_EVENTS, done[5].data, done[5].cycle);
+    meet_check_read(done[5].cycle, "LOF_EVENTS", done[5].data,
+                    meet_count_since(REG_LOF_EVENTS, rx_env.predictor.aligner.lof_events, SHOW_LOF));
+    env.report.check(meet_count_since(REG_LOF_EVENTS, rx_env.predictor.aligner.lof_events,
+                                      SHOW_LOF) == longint'(counted && done[2].cycle < marker + SHOW_LOF),
+                     "model: late LOF_EVENTS read disagrees with the placement");
+    meet_check_read(done[4].cycle, "IRQ_STATUS bit 5", done[4].data[irq_bit["LOF"]],
                     meet_irq_model(rx_env.predictor.aligner.lof_events, SHOW_LOF, cleared,
-                                   done[3].cycle));
+                                   done[4].cycle));
+    env.report.check(meet_irq_model(rx_env.predictor.aligner.lof_events, SHOW_LOF, cleared,
+                                    done[4].cycle) == counted,
+                     "model: IRQ_STATUS bit 5 disagrees with the placement");
     events = rx_env.predictor.aligner.lof_events;
     meet_check_irq(events, SHOW_LOF, cleared, marker + SHOW_LOF - MEET_IRQ_BEFORE,
-                   write + MEET_IRQ_AFTER, $sformatf("loss of frame, meet %0d", offset));
+                   write + MEET_IRQ_AFTER, $sformatf("loss of frame, write in L(m) + %0d",
+                                                     after_marker));
 
     // The aligner returns to hunt under RX_SRST
-    status = done[4].data;
+    status = done[3].data;
     env.report.check(status[1:0] == ALIGN_HUNT && !status[status_in_frame] && !status[status_lof],
                      $sformatf("cycle %0d, %0d after the write: STATUS 0x%08h, expected hunt out of frame without LOF",
-                               done[4].cycle, done[4].cycle - done[1].cycle, status));
+                               done[3].cycle, done[3].cycle - done[1].cycle, status));
 
     // Release and lock again from the first marker after the release
     env.wait_cycles(MEET_RESET_CYCLES);
@@ -232,7 +260,7 @@
     rx_reset(1'b0);
     release_cycle = last_access();
     wait_lock(6 * FRAME_WORDS, lock_cycle);
-    check_lock($sformatf("meet %0d, after RX_SRST", offset), release_cycle, lock_cycle);
+    check_lock($sformatf("meet L(m) + %0d, after RX_SRST", after_marker), release_cycle, lock_cycle);
     wait_model_lock(locks, 6 * FRAME_WORDS);
     meet_subcases++;
   endtask
@@ -240,14 +268,15 @@
   task automatic test_meet_lof_srst();
     logic [31:0] align_cfg;
     watchdog_cycles = 80 * FRAME_WORDS;
-    meet_start(1'b0);
+    meet_rx_start(1'b0);
 
     // Declare loss of frame at the first bad marker, and let only bit 5 reach irq
     align_cfg = (ALIGN_CFG_RESET & ~header("ACF_ALIGN_CFG_N_LOSS_MASK")) |
         (32'h1 << header("ACF_ALIGN_CFG_N_LOSS_SHIFT"));
     env.apb.write(REG_ALIGN_CFG, align_cfg);
     env.apb.write(reg_irq_mask, 32'h1 << irq_bit["LOF"]);
-    foreach (MEET_OFFSETS[i]) meet_lof_case(MEET_OFFSETS[i]);
+    meet_planned = $size(MEET_LOF_WRITES);
+    foreach (MEET_LOF_WRITES[i]) meet_lof_case(MEET_LOF_WRITES[i]);
     finish_e2e(1'b1, 2);
   endtask
 
@@ -423,10 +452,11 @@
     rx_env.scoreboard.gcc_lossy = 1'b1;
     rx_env.gcc_drops_allowed = 1'b1;
     meet_driving = 1'b1;
-    meet_start(1'b1);
+    meet_rx_start(1'b1);
     env.apb.write(reg_irq_mask, 32'h1 << irq_bit["GCC_DROP"]);
     wait_output_frames(3, (MEET_W + 8) * FRAME_WORDS);
-    foreach (MEET_OFFSETS[i]) meet_full_case(MEET_OFFSETS[i]);
+    meet_planned = $size(MEET_RX_OFFSETS);
+    foreach (MEET_RX_OFFSETS[i]) meet_full_case(MEET_RX_OFFSETS[i]);
 
     // Stop the source early enough that every byte sent reaches m_gcc before the end
     env.gcc.enabled = 1'b0;
@@ -538,11 +568,12 @@
   task automatic test_meet_gcc_srst();
     watchdog_cycles = 80 * FRAME_WORDS;
     meet_driving = 1'b1;
-    meet_start(1'b1);
+    meet_rx_start(1'b1);
     wait_output_frames(2, (MEET_W + 8) * FRAME_WORDS);
-    foreach (MEET_OFFSETS[i]) meet_srst_case(MEET_OFFSETS[i]);
+    meet_planned = $size(MEET_RX_OFFSETS);
+    foreach (MEET_RX_OFFSETS[i]) meet_srst_case(MEET_RX_OFFSETS[i]);
     finish_e2e(1'b1, 2);
-    env.report.check(rx_env.scoreboard.gcc_srst_resets >= $size(MEET_OFFSETS), $sformatf(
+    env.report.check(rx_env.scoreboard.gcc_srst_resets >= $size(MEET_RX_OFFSETS), $sformatf(
                      "scoreboard saw %0d RX_SRST writes", rx_env.scoreboard.gcc_srst_resets));
   endtask
 
@@ -558,6 +589,7 @@
     meet_allowed = 1 << 30;
     meet_take_cycle = -1;
     meet_subcases = 0;
+    meet_planned = 0;
     fork
       watch_model();
       record_m_gcc();
@@ -571,8 +603,8 @@
       "rx_meet_gcc_srst": test_meet_gcc_srst();
       default: $fatal(1, "tb_top: unknown test %s", name);
     endcase
-    env.report.check(meet_subcases == $size(MEET_OFFSETS), $sformatf(
-                     "%0d of %0d placements run", meet_subcases, $size(MEET_OFFSETS)));
+    env.report.check(meet_planned > 0 && meet_subcases == meet_planned, $sformatf(
+                     "%0d of %0d placements run", meet_subcases, meet_planned));
     env.report.check(rule_errors == 0, $sformatf("%0d port rule violations around the resets",
                                                  rule_errors));
   endtask

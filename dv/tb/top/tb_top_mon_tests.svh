@@ -787,15 +787,20 @@
     count_step_t gcc_drops[$];
     acf_rx_predictor predictor;
     predictor = rx_env.predictor;
-    foreach (predictor.uncorr[i]) mon_irq.add_event(IRQ_UNCORR, int'(predictor.uncorr[i].cycle));
-    foreach (predictor.deferred[i]) mon_irq.add_event(IRQ_DEFER, int'(predictor.deferred[i].cycle) - 1);
+    foreach (predictor.uncorr[i])
+      if (predictor.uncorr[i].amount != 0) mon_irq.add_event(IRQ_UNCORR, int'(predictor.uncorr[i].cycle));
+    foreach (predictor.deferred[i])
+      if (predictor.deferred[i].amount != 0)
+        mon_irq.add_event(IRQ_DEFER, int'(predictor.deferred[i].cycle) - 1);
     foreach (env.scoreboard.underruns[i]) mon_irq.add_event(IRQ_UNDERRUN, env.scoreboard.underruns[i].cycle);
     foreach (env.scoreboard.drops[i]) mon_irq.add_event(IRQ_TX_DROP, env.scoreboard.drops[i].cycle);
     mon_model_gcc_drops(gcc_drops);
     foreach (gcc_drops[i]) mon_irq.add_event(IRQ_GCC_DROP, int'(gcc_drops[i].cycle));
     foreach (predictor.aligner.lof_events[i])
-      mon_irq.add_event(IRQ_LOF, int'(predictor.aligner.lof_events[i].cycle));
-    foreach (predictor.bei[i]) mon_irq.add_event(IRQ_BEI, int'(predictor.bei[i].cycle));
+      if (predictor.aligner.lof_events[i].amount != 0)
+        mon_irq.add_event(IRQ_LOF, int'(predictor.aligner.lof_events[i].cycle));
+    foreach (predictor.bei[i])
+      if (predictor.bei[i].amount != 0) mon_irq.add_event(IRQ_BEI, int'(predictor.bei[i].cycle));
     for (int c = first - MON_IRQ_SHOW[IRQ_PRBS_ERR]; c <= prbs_stop; c++)
       if (mon_prbs_errors(c) != 0) mon_irq.add_event(IRQ_PRBS_ERR, c);
 
