@@ -161,6 +161,7 @@
     int lock_cycle;
     int found;
     bit counted;
+    string outcome;
     logic [31:0] status;
     timed_access_t plan[$];
     timed_access_t done[$];
@@ -176,9 +177,10 @@
     line.add_row_burst(counter, 0, 0, MEET_MARKER_BITS);
     write = marker + after_marker;
     counted = after_marker >= MEET_LOF_COUNTED_FROM;
+    outcome = "counted";
+    if (!counted) outcome = "not counted";
     env.report.note($sformatf("loss of frame at the marker of frame %0d in cycle %0d, decided in %0d, CTRL write due in %0d, %s",
-                              counter, marker, marker + MEET_LOF_DECIDE, write,
-                              counted ? "counted" : "not counted"));
+                              counter, marker, marker + MEET_LOF_DECIDE, write, outcome));
 
     // Clear bit 5 and start LOF_EVENTS afresh
     env.apb.write(reg_irq_status, 32'h1 << irq_bit["LOF"]);
