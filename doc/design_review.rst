@@ -386,7 +386,7 @@ the specification.
      - The meeting row sent the counts of a frame cut by TX_SRST to frame 0 after the release, but PRBS_GEN_EN written during the reset keeps frame 0 off the line.
      - Contradiction
      - The row sends them to the first frame sent after the release.
-     - ``gl_bei_sum_loopback``
+     - ``gl_bei_sum_loopback`` keeps the counts over PRBS and loopback frames. No test writes PRBS_GEN_EN during a TX_SRST
    * - BS-10
      - The text said that no frame finishes output in loss of multiframe, but frames with wrong counters are still output and counted.
      - Wrong statement
@@ -396,7 +396,7 @@ the specification.
      - "Outputs in full" disagreed with the count at D(g, 319), because RX_SRST set in D(g, 319) keeps the last words of a counted frame off ``m_client``.
      - Ambiguous rule
      - The count is defined by row pair 319 leaving the decoder.
-     - ``rx_srst_*`` counter checks
+     - ``gl_bei_sum_rx_srst`` writes RX_SRST in the cycle an uncorrectable frame ends
    * - BS-12
      - The overhead row "since the last frame sent" did not match the window (t(p), t], and "each count once" ignored saturation.
      - Wording

@@ -1191,9 +1191,15 @@ or less. The detailed routers of the units with a low utilization took 6 to
    * - acf_slot_select (30%)
      - detailed routing
      - first run, on 9003b01. After global routing it has 52,008 cells, 32% of the core used, 14% of the routing resources, no overflow, 588 ps of setup slack and no hold violation. The detailed router was stopped in pin access for the same reason
-   * - acf_dec_lane (25%), acf_gen_buffer, acf_tx_framer, acf_delay_line
-     - not run on the present RTL
-     - not reached in the order of size. Earlier runs on an older RTL reached detailed routing (lane, generator buffer), global routing (transmit framer) and global placement (delay line)
+   * - acf_gen_buffer
+     - detailed routing
+     - two runs on c819191 at 40%. After global routing it has 32,272 cells, 42% of the core used, no overflow, 959 ps of setup slack and no hold violation. The first detailed router was ended by the kernel's out-of-memory killer at 10.1 GB at 80% of its first iteration with 5,146 violations, beside another router and simulations. The second was stopped at 50% of its first iteration with 1,758 violations at 8.1 GB, so that the CI run had the machine alone
+   * - acf_tx_framer
+     - detailed routing
+     - first run on c819191 at 40%. See the paragraph below the table for the stage it reached
+   * - acf_delay_line
+     - detailed placement
+     - two runs on c819191. With the macro placer, the power grid could not repair the 1.1 um channels it left between rows of the 40 macros (PDN-0179). With the macros stacked in columns at the core edge by ``syn/pnr/macro_edge.tcl``, the grid was built, and detailed placement failed to place 97 of the standard cells. The macros take 111,720 um^2 of the 116,959 um^2 of cells and macros
    * - acf_rx_deframer
      - not run
      - not reached in the order of size. 37,580 generic cells at full size (``make pnr-count``)
