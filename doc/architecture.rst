@@ -58,8 +58,7 @@ in any cycle from T(f) - 6 to T(f), or if PRBS_GEN_EN or LINE_LOOPBACK of the
 transmit shadow is one in T(f) - 2, the cycle in which the line stage takes
 its settings with word 0, the frame is not sent. The taken value is then added
 back in that cycle, in one saturating sum with the running sum and the new
-count, and the next frame sent carries it. The line stage and the rest of the
-framer are unchanged.
+count, and the next frame sent carries it.
 
 Staircase encoder
 -----------------
