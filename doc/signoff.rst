@@ -1167,6 +1167,18 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 27
      - 24,194 / 0
      - 0
+   * - acf_tx_framer
+     - full
+     - c819191
+     - 36,339
+     - 5,832
+     - 0
+     - 1,116
+     - 17
+     - 1,710
+     - 19
+     - 35,479 / 0
+     - 0
 
 Units whose pins need more die edge than their cells give are placed at a lower
 core utilization, which the Makefile sets per unit with a reason. The units
@@ -1194,9 +1206,6 @@ or less. The detailed routers of the units with a low utilization took 6 to
    * - acf_gen_buffer
      - detailed routing
      - two runs on c819191 at 40%. After global routing it has 32,272 cells, 42% of the core used, no overflow, 959 ps of setup slack and no hold violation. The first detailed router was ended by the kernel's out-of-memory killer at 10.1 GB at 80% of its first iteration with 5,146 violations, beside another router and simulations. The second was stopped at 50% of its first iteration with 1,758 violations at 8.1 GB, so that the CI run had the machine alone
-   * - acf_tx_framer
-     - detailed routing
-     - first run on c819191 at 40%. See the paragraph below the table for the stage it reached
    * - acf_delay_line
      - detailed placement
      - two runs on c819191. With the macro placer, the power grid could not repair the 1.1 um channels it left between rows of the 40 macros (PDN-0179). With the macros stacked in columns at the core edge by ``syn/pnr/macro_edge.tcl``, the grid was built, and detailed placement failed to place 97 of the standard cells. The macros take 111,720 um^2 of the 116,959 um^2 of cells and macros

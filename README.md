@@ -105,7 +105,7 @@ figures of the model.
 |---|---|---|
 | Every unit mapped for ASAP7 with its RAM macros | `make synth-flat` | every unit mapped on the present RTL; cells, flops and the worst slack of each unit's endpoints in the flat timing are in `doc/signoff.rst`, section Synthesis |
 | Whole block timed at 3.0 ns, slow corner, before placement | `make synth-flat` | met on the RTL of commit 9003b01 with 174 ps of worst slack and no negative slack over 5,740,720 cells, 524,318 flops and 120 macros. The ten worst register groups: the ranking stage's `rank_accept_cs_q2` (174 ps), the flip-map banks' `older_mask_q` (298), `older_addr_q` (314), `occupancy_q` (396), `newest_mask_q` (433) and `newest_addr_q` (444), the closing store's `entry_q` (488), the ranking stage's `rank_accept_flip_q2` (500), the update path's `core_ctl_deferred` (566) and the syndrome queues' `entry_q` (605). Asynchronous reset pins untimed before placement |
-| Place and route per unit, WC and BC | `make pnr` | 22 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, all with the present constraints, among them acf_lane_read_mux, acf_fm_bank, acf_scrambler (WORDS 2), the flip map's read side acf_fm_read (SEG_W 16), the encoder's parity bank acf_col_acc_bank (COLUMNS 34), the generator's row tree, the decoder lane and the acceptance group and ranking stages at 2 lanes. The others are listed below |
+| Place and route per unit, WC and BC | `make pnr` | 23 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, all with the present constraints, among them acf_lane_read_mux, acf_fm_bank, acf_scrambler (WORDS 2), the flip map's read side acf_fm_read (SEG_W 16), the encoder's parity bank acf_col_acc_bank (COLUMNS 34), the generator's row tree, the decoder lane, the transmit framer and the acceptance group and ranking stages at 2 lanes. The others are listed below |
 | Gate level | `make gls` | on the netlists of the flat run (RTL commit f1472ea), `rx_clean_w2` (seed 21) passed in `tb_top` with each of the lane (16 instances), flip-map bank (80), flip map, closing store and output merge netlists swapped in alone, 240 checks passed and 5,268 client word cycles checked each time. The X check from reset passed in Icarus for the lane, the first request stage, the closing store, the output merge and the aligner. The 13 small units' rows predate the registered flush and the enables |
 
 ## Known issues
@@ -113,7 +113,7 @@ figures of the model.
 | Issue | Reason |
 |---|---|
 | Two signals decided a cycle ahead cross units through gates | The early flush reaches about 230 flop D pins through gates, and `ctl_core_w_next` runs from the deframer and aligner flops through the W shadow's load select to the scheduler's slot register, as `rx_srst_next` does. `sched_upd_slot` now leaves the scheduler from a register (`dec_core_w_at_start`). Yosys can merge the window memory's two registered flush copies. The flat timing of commit 9003b01 met with 174 ps on a path that runs through neither |
-| `make pnr` has not laid out every unit | Twenty-two units and submodules are done, the lane (acf_dec_lane at TAG_W 6) among them. The detailed routers of acf_set_mem (15.0 GB), acf_close_store (15.4 GB), acf_out_merge (23.9 GB), acf_client_rx (20.0 GB) and acf_retire_scan (10.1 GB) were ended by the kernel's out-of-memory killer with another router beside them, each on its one run on the present RTL. acf_gen_buffer reached detailed routing twice (out of memory at 80% of the first iteration, then stopped at 50% so that the CI run had the machine alone), and acf_tx_framer TXFRAMER. acf_delay_line did not get through placement in two runs: the power grid could not repair the channels that the macro placer left between its 40 macros, and with the macros stacked by script 97 cells could not be placed. acf_tx_gearbox and acf_slot_select reached detailed routing and were stopped. acf_rx_deframer and the aligner, line stage, set write and acceptance cycle at reduced size were not reached in the order of size. The large routers need the machine alone. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
+| `make pnr` has not laid out every unit | Twenty-three units and submodules are done, the lane (acf_dec_lane at TAG_W 6) and the transmit framer among them. The detailed routers of acf_set_mem (15.0 GB), acf_close_store (15.4 GB), acf_out_merge (23.9 GB), acf_client_rx (20.0 GB) and acf_retire_scan (10.1 GB) were ended by the kernel's out-of-memory killer with another router beside them, each on its one run on the present RTL. acf_gen_buffer reached detailed routing twice (out of memory at 80% of the first iteration, then stopped at 50% so that the CI run had the machine alone). acf_delay_line did not get through placement in two runs: the power grid could not repair the channels that the macro placer left between its 40 macros, and with the macros stacked by script 97 cells could not be placed. acf_tx_gearbox and acf_slot_select reached detailed routing and were stopped. acf_rx_deframer and the aligner, line stage, set write and acceptance cycle at reduced size were not reached in the order of size. The large routers need the machine alone. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
 | `make gls` has not run every large unit at gate level | The set memories, encoder, aligner, syndrome generator and the three acceptance stages have not been swapped into `tb_top`. The set-memory library build reached about 12.6 GB and was stopped, and the others were not started. Icarus did not finish loading the set-memory, encoder or syndrome-generator netlists for the X check. Verilator's `--hierarchical` refuses the testbench's delays with `--timing`, so `make gls` compiles each repeated netlist into a library of its own (`GLS_HIER`). Checkers that read a swapped unit's internal signals are left out of that run. A planted netlist fault (the D input of one window-close flop of acf_iter_sched inverted, `dv/tests/cases/gls_fault_iter_sched.sed`) fails `rx_clean_w2` in `make gls`, and the large-unit runs predate the size parameters and `acf_fm_read`. At full size the set memory, set write and closing store elaborate to the same netlists as before, and the split flip map was shown equivalent by a Yosys equivalence check outside the repository |
 | Closing flips that the closing store cannot take are lost | By the specified rule a closing flip refused by the queues is lost when its closing rank reaches the free entries of the 16-entry store (`dec_core_store_full_w2` loses 12 flips as planned). No other test loses one. A row that holds a stored flip is counted as uncorrectable |
