@@ -4,6 +4,7 @@
   localparam int BEI_SATURATE_MARGIN = 2000;
 
   acf_bei_sum_plan bei_plan;
+  int bei_forced_phase = -1;
   int bei_next_start;
   int bei_take_starts[$];
   int bei_looped_starts[$];
@@ -11,7 +12,10 @@
   // Pick the plan, with the W values of the test
   task automatic bei_sum_plan(int first_w, int second_w, int squares_low, int squares_high,
                               int percent_low);
+    int forced;
+    forced = bei_forced_phase;
     if (bei_plan.randomize() with {
+          forced >= 0 -> far_phase == forced;
           window == first_w;
           window_after == second_w;
           squares >= squares_low;
@@ -222,6 +226,42 @@
     bei_sum_finish(1'b1, 0);
   endtask
 
+  // Uncorrectable frames that finish output in the BEI take cycle of a transmit frame. The far
+  // end starts at the word given by +BEI_FAR_PHASE, which puts the frame ends of this flow
+  // in the take cycles, and the test fails unless the model shows such frames.
+  task automatic test_bei_sum_take_cycle();
+    int hits;
+    int offsets[int];
+    string offset_list;
+    watchdog_cycles = 120 * FRAME_WORDS;
+    if (!$value$plusargs("BEI_FAR_PHASE=%d", bei_forced_phase))
+      env.abort("gl_bei_sum_take_cycle needs +BEI_FAR_PHASE");
+    bei_sum_plan(GL_WINDOW + 1, GL_WINDOW + 1, 2, 6, 80);
+    bei_sum_start();
+    bei_read_takes(bei_plan.lead_frames + bei_plan.window + 16);
+
+    // Count the uncorrectable frames that end in a take cycle, and list where the others end
+    hits = 0;
+    foreach (rx_env.predictor.uncorr[i]) begin
+      longint cycle;
+      cycle = rx_env.predictor.uncorr[i].cycle;
+      if (rx_env.predictor.uncorr[i].amount == 0) continue;
+      foreach (bei_take_starts[k]) begin
+        if (cycle == bei_take_starts[k] - L_BACK + 1) hits++;
+        if (cycle > bei_take_starts[k] - FRAME_WORDS && cycle <= bei_take_starts[k])
+          offsets[int'(cycle - bei_take_starts[k])] = 1;
+      end
+    end
+    offset_list = "";
+    foreach (offsets[o]) offset_list = {offset_list, $sformatf(" %0d", o)};
+    env.report.note($sformatf("uncorrectable frames end at these cycles from word 0 of a transmit frame:%s",
+                              offset_list));
+    env.report.check(hits > 0, $sformatf(
+                     "%0d uncorrectable frames end in a BEI take cycle (word 0 - %0d)", hits,
+                     L_BACK - 1));
+    bei_sum_finish(1'b1, 0);
+  endtask
+
   // A change of W with uncorrectable frames before, during and after the pause or catch-up
   task automatic test_bei_sum_w(int from, int to);
     int settle;
@@ -406,6 +446,7 @@
     bei_plan = new(seed * 11 + 5);
     case (name)
       "gl_bei_sum_lock": test_bei_sum_lock();
+      "gl_bei_sum_take_cycle": test_bei_sum_take_cycle();
       "gl_bei_sum_w2_6": test_bei_sum_w(2, 6);
       "gl_bei_sum_w6_2": test_bei_sum_w(6, 2);
       "gl_bei_sum_lof": test_bei_sum_lof();

@@ -170,8 +170,10 @@ it and `rx_clean_w2` cannot.
 M62 is a deliberate test bug. It fills the BEI field from the sum one cycle
 after the take, in T(f) - 6, while the control unit still keeps the count
 added in T(f) - 7 for the next frame, so that count is sent twice. Only a
-receive frame that finishes output in the take cycle shows it, which
-`gl_bei_sum_lock` must arrange.
+receive frame that finishes output in the take cycle shows it.
+`gl_bei_sum_take_cycle` starts the far end at a word that puts the frame ends
+in the take cycles, and fails unless the model shows uncorrectable frames
+ending there.
 
 ## Waivers
 
