@@ -310,9 +310,10 @@ In the 34-bit vector S1 is bits 10:0, S3 bits 21:11, S5 bits 32:22 and P bit
 The transmitter takes B_(-1) as all zeros after its reset, so the first frame
 after a transmit reset is a valid codeword set on its own. With transmit FEC
 bypass the parity columns are sent as zeros. Otherwise the parity of frame f
-covers B_(f-1) as the encoder formed it for frame f - 1: with zero parity
-columns when that frame was sent in bypass, and also when the line PRBS
-generator or line loopback kept that frame off the line.
+covers B_(f-1) as the encoder formed it for frame f - 1, with zero parity
+columns when that frame was sent in bypass. A frame that the line PRBS
+generator or line loopback kept off the line counts with the parity it was
+formed with.
 
 Channelization
 ==============
@@ -507,7 +508,9 @@ eight-bit chunks of the marker (marker bits 8i .. 8i + 7) match exactly, so
 every offset within a Hamming distance of 8 is a candidate. Only the lowest
 candidate of a window is compared with T, and it is a hit when its distance
 to the marker is at most T. A window whose lowest candidate fails therefore
-gives no hit, even when a higher candidate would pass. Outside hunt the
+gives no hit, even when a higher candidate would pass. The window of the word in
+cycle x is compared with the T in use in x + 6. After a marker returns the
+aligner to hunt, the first word searched is the one in L(m) + 2. Outside hunt the
 aligner checks only the expected marker, at offset o every 320 words, and the
 marker is good when its distance is at most T and bad otherwise.
 
@@ -638,7 +641,8 @@ as its row pair 1 is output. A frame whose row pair 1 is not output, because
 the decoder is flushed between D(f, 0) and D(f, 1), writes no byte. RX_SRST
 stops the writes. A byte written into an empty FIFO is offered on ``m_gcc``
 two cycles later, so while ``m_gcc_tready`` is high and the FIFO holds no
-older byte, byte n of frame f is on ``m_gcc`` in cycle D(f, 1) + 6 + n.
+older byte, byte n of frame f is on ``m_gcc`` in cycle D(f, 1) + 6 + n. A FIFO that
+holds further bytes offers the next one in the cycle after a take.
 
 The frame counter of every output frame, all 32 bits, is compared with the
 counter of the previous output frame plus one, modulo 2^32. Three mismatches
@@ -1242,7 +1246,8 @@ loaded there takes effect as the table gives.
    * - PRBS_CHK_EN
      - For the words on ``rx_line_data`` from cycle B + 1
    * - ALIGN_CFG.T, N_LOCK, N_LOSS
-     - From the next marker that the aligner judges
+     - From the next marker that the aligner judges. In hunt, the window of
+       the word in cycle x is compared with the T in use in x + 6
 
 Status, counters and interrupts
 -------------------------------
@@ -1634,9 +1639,10 @@ Resets
 ``rst_n`` clears every register, counter and state of the block. Its
 assertion is asynchronous. Its release is synchronized to ``clk`` and then
 passed to each unit through a register stage of its own, so every unit leaves
-reset in the same cycle R, three cycles after the first cycle in which
-``rst_n`` is sampled high. ``pready`` rises in cycle R, so an APB access that
-waits through the reset completes in it.
+reset in the same cycle R. If ``rst_n`` is high in cycle x and low in x - 1,
+as sampled at the rising edge that ends each cycle, the block leaves reset in
+cycle R = x + 3. ``pready`` rises in cycle R, so an APB access that waits
+through the reset completes in it.
 
 CTRL.TX_SRST holds the transmit path in reset: the client FIFOs, the slot
 position, the GCC buffer, the framer with its frame counter and mode
@@ -1684,8 +1690,13 @@ registers.
      - Not affected
    * - ``tx_line_data``
      - Zero from the assertion. Word 0 of frame 0 in R + 11
-     - Zero from c + 1 to c' + 11, unless line loopback is on. Word 0 of
-       frame 0 in c' + 12
+     - Zero from c + 1 to c' + 11, except that a cycle in which line
+       loopback is in use carries the looped word. In c + 1 and c + 2 the
+       LINE_LOOPBACK value of the frame whose word that cycle would carry
+       decides, in c + 3 the value in the transmit shadow (the frame whose
+       transmit boundary has passed), from c + 4 to c' + 2 the register as
+       read three cycles earlier, and from c' + 3 to c' + 11 the register as
+       read in c' - 1. Word 0 of frame 0 in c' + 12
      - Not affected, except that BDI is one in the frames that report the
        reset (section Counter and interrupt timing)
    * - ``rx_line_data``
@@ -1724,7 +1735,7 @@ registers.
      - 0
      - From c + 2, TX_CHAN is TX_CFG.CHAN (kept when it is 3) and
        TX_ANNOUNCING is 0
-     - From c + 3, ALIGN_STATE is hunt and IN_FRAME, LOF, LOMF, RX_BDI,
+     - From c + 2, ALIGN_STATE is hunt and IN_FRAME, LOF, LOMF, RX_BDI,
        MODE_MISMATCH, W_IN_USE, RX_CHAN and OUT_ADJUSTING are 0
    * - Counters
      - 0

@@ -62,7 +62,11 @@ case, residual bits and deferred lanes before and after (``make test``,
 ``rx_model_ratio_*``). Row bursts of 16, 96 and 640 bits, a 16-row column burst
 and an error at every 1,280th line bit are corrected completely with no
 deferred lane at every W (``rx_model_burst_*``, ``rx_model_column_16``,
-``rx_model_period_1280``).
+``rx_model_period_1280``). Each burst case places one burst in a random row of
+every other block, in the first, third and fifth block after the primer block,
+so that no two bursts share a codeword. A row burst starts at a random column
+(column 0 for 640 bits), and a column burst covers the 16 rows of one issue
+cycle in a random column.
 
 .. list-table::
    :header-rows: 1

@@ -88,7 +88,7 @@ figures of the model.
 
 | Figure | Target | Measured | Target of the requirements |
 |---|---|---|---|
-| Receive latency, line word to client word | `make test` (`rx_clean_w*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`) | 320 W + 58 to 320 W + 59 cycles for W = 2 to 6 (698 to 1,979) by the position of the word in the frame, the same under every error pattern and burst, and never above the W = 6 figure across a change of W. A bound checker asserts the limit for every client word of every top-level test | at most W x 320 + 64, identical under any error pattern |
+| Receive latency, line word to client word | `make test` (`rx_clean_w*`, `rx_ratio_*`, `rx_burst_*`, `rx_w_change_*`) | 320 W + 58 to 320 W + 60 cycles for W = 2 to 6 (698 to 1,980) by the position of the word in the frame, the same under every error pattern and burst, and never above the W = 6 figure across a change of W. A bound checker asserts the limit for every client word of every top-level test | at most W x 320 + 64, identical under any error pattern |
 | Full line rate | `make test` (every top-level test, `acf_rx_timing_chk`) | every slot of every epoch issues its 40 cycles, is accepted 8 cycles later and drains by S_j + 52, and `m_client_tvalid` is high in exactly the cycles of the slot map, in every mode and across W changes and resets | every slot on time |
 | Transmit latency | `make test` (`tx_*`) | 10 cycles for every slot | at most 32, constant |
 | Aligner lock from all 1,280 offsets | `make test` (`frame_aligner_offsets`), `make regress` (`cn_lock_offsets_*`) | second marker, at most 332 words after reset release; at the top level at most 327 cycles after the first marker received after an RX_SRST release | within 4 frames |
