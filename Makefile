@@ -336,7 +336,8 @@ gls: $(foreach unit,$(GLS_UNITS) $(GLS_EACH_UNITS),$(SYN_DIR)/$(unit)/$(unit)_sy
 	  GLS_HIER="$(GLS_HIER)" GLS_PARAMS="$(GLS_PARAMS)" GLS_FAULT_UNIT="$(GLS_FAULT_UNIT)" \
 	  GLS_FAULT_FILE="$(GLS_FAULT_FILE)" JOBS=$(JOBS) dv/scripts/run_gls.sh
 
-# Place and route units with the OpenROAD flow, each in its own folder
+# Place and route units with the OpenROAD flow, each in its own folder.
+# PNR_INPUT_MAX (ps) raises the input budget of the SDC for a run that must fail.
 pnr: $(addprefix pnr-,$(PNR_RUN))
 	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
 
@@ -350,6 +351,7 @@ pnr-%:
 	TMPDIR=/tmp $(PNR_FLOW) UNIT=$* UNIT_PARAMS="$(PNR_PARAMS_$*)" \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  $(if $(PNR_MACROS_$*),MACRO_PLACEMENT_TCL=$(CURDIR)/$(PNR_MACROS_$*)) \
+	  $(if $(PNR_INPUT_MAX),ACF_INPUT_MAX=$(PNR_INPUT_MAX)) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* finish > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@mv $(PNR_DIR)/$*/rtl_commit.run $(PNR_DIR)/$*/rtl_commit.txt

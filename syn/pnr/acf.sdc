@@ -8,10 +8,17 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # between the units. The minimum input delay stands for the driving flop's
 # clock-to-Q at the fast corner, and outputs are sampled by a flop with no
 # hold margin of its own.
-set input_max [expr {0.20 * $clock_period}]
+set edge_budget [expr {0.20 * $clock_period}]
+set input_max $edge_budget
 set input_min 20
-set output_max [expr {0.20 * $clock_period}]
+set output_max $edge_budget
 set output_min 0
+
+# Take a raised input budget when one is given, to show that a port path that
+# does not fit it fails the layout
+if {[info exists ::env(ACF_INPUT_MAX)]} {
+  set input_max $::env(ACF_INPUT_MAX)
+}
 
 # Pick a flop of the unit to stand for the neighbours' flops
 set io_reference ""
@@ -37,3 +44,22 @@ set_input_delay -clock clk -max $input_max {*}$reference_args $data_inputs
 set_input_delay -clock clk -min $input_min {*}$reference_args $data_inputs
 set_output_delay -clock clk -max $output_max {*}$reference_args [all_outputs]
 set_output_delay -clock clk -min $output_min {*}$reference_args [all_outputs]
+
+# The 20% on each side holds where gates lie in one unit only along a path
+# between units. Signals decided a cycle ahead (*_early) leave the gates of the
+# unit that forms them and are registered at once, so they arrive in the last
+# 20% of the cycle. The registers that feed the scheduler's gates from other
+# units must leave within the first 20%.
+set late_inputs [get_ports -quiet -filter "direction == input" *_early*]
+if {[llength $late_inputs] > 0} {
+  set_input_delay -clock clk -max [expr {$clock_period - $edge_budget}] {*}$reference_args \
+    $late_inputs
+}
+set registered_outputs [get_ports -quiet -filter "direction == output" {
+  ctl_rx_srst ctl_rx_srst_next ctl_core_w ctl_core_w_loaded align_ctl_in_frame
+  deframer_ctl_frame_start gen_sched_write_next gen_upd_write*
+}]
+if {[llength $registered_outputs] > 0} {
+  set_output_delay -clock clk -max [expr {$clock_period - $edge_budget}] {*}$reference_args \
+    $registered_outputs
+}

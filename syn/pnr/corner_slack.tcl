@@ -29,3 +29,28 @@ puts $report "nets routed $routed"
 puts $report "nets unrouted $unrouted"
 close $report
 puts "corner_slack: wrote $report_path"
+
+# Write the worst setup slack of the paths from and to the ports, which the
+# port budgets of the SDC govern. A search frees the paths of the one before,
+# so each is read at once.
+set port_report_path $::env(REPORTS_DIR)/6_port_slack.rpt
+set port_report [open $port_report_path w]
+foreach corner $::env(CORNERS) {
+  foreach kind {input output} {
+    if {$kind eq "input"} {
+      set ends [find_timing_paths -from [all_inputs -no_clocks] -path_delay max -corner $corner \
+        -sort_by_slack]
+    } else {
+      set ends [find_timing_paths -to [all_outputs] -path_delay max -corner $corner -sort_by_slack]
+    }
+    if {[llength $ends] == 0} {
+      puts $port_report "$corner $kind setup none"
+    } else {
+      set worst [lindex $ends 0]
+      puts $port_report [format "%s %s setup %s %s" $corner $kind \
+        [sta::format_time [$worst slack] 1] [get_full_name [[$worst path] pin]]]
+    }
+  }
+}
+close $port_report
+puts "corner_slack: wrote $port_report_path"
