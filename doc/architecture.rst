@@ -166,6 +166,25 @@ still clear when the input rises.
 ``pready`` is driven by a flop of its own that is cleared and released like
 the control unit's stage. No port or data path reads a reset net.
 
+Timing between units
+====================
+
+Every unit is laid out on its own, with 600 ps of each cycle outside the unit
+at every port (sign-off report, section Layout). The budgets add up to one
+cycle only where gates lie in one unit at most along a path between units, so
+every signal between units leaves a register of the unit it comes from or
+enters a register of the unit it goes to, with no gate between. Signals decided
+a cycle ahead carry the suffix ``_early``. The unit that forms them can use
+the cycle up to its last 600 ps, and every load registers them at once, so the
+layouts give these inputs 2,400 ps of input delay. The registers that feed the
+scheduler's gates from other units must leave within the first 600 ps, which
+the layouts check with 2,400 ps of output delay: ``rx_srst_next``,
+``rx_srst``, ``ctl_core_w``, ``ctl_core_w_loaded``, the aligner's in-frame
+register, the deframer's frame start register, and the syndrome generator's
+write register and write. The APB read path runs through the gates of the
+control unit from the APB inputs to ``prdata`` and ``pslverr``, so the
+interface specification gives budgets for the block's ports.
+
 Receive decoding core
 =====================
 
@@ -227,7 +246,8 @@ Ports
    * - ``rx_srst_next``
      - in
      - 1
-     - The value of ``rx_srst`` in the next cycle, from the control unit
+     - The value of ``rx_srst`` in the next cycle, from a register of the
+       control unit
    * - ``align_window_pair``
      - in
      - ``line_word_t``
@@ -244,16 +264,27 @@ Ports
    * - ``gen_sched_write_next``
      - in
      - 1
-     - The valid bit of ``gen_upd_write`` in the next cycle, from the
-       syndrome generator
+     - The write register of the syndrome generator, the valid bit of
+       ``gen_upd_write`` in the next cycle unless ``rx_srst`` is high in
+       this one
    * - ``ctl_core_w``
      - in
      - 3
      - W shadow, 2..6
-   * - ``ctl_core_w_next``
+   * - ``ctl_core_w_loaded``
      - in
      - 3
-     - The value of ``ctl_core_w`` in the next cycle, from the control unit
+     - The W that the W shadow loads, RX_CFG.W clamped to 2..6, from a
+       register of the control unit
+   * - ``align_core_in_frame``
+     - in
+     - 1
+     - In-frame register of the aligner (STATUS.IN_FRAME)
+   * - ``deframer_core_frame_start``
+     - in
+     - 1
+     - Frame start register of the deframer, high in the cycle of each
+       receive boundary
    * - ``ctl_window_fec_bypass``
      - in
      - 1
@@ -884,50 +915,79 @@ in it gives no result. ``core_ctl_deferred`` is 0 in the cycle after a flush,
 and the core is idle from then on. ``core_ctl_w_in_use`` shows w_m from
 E_m + 1 to E_(m+1), 1 during epoch 1 and 0 while idle.
 
-The flush reaches about 700 input pins of the units across the core, so it is
-decided a cycle ahead and registered next to its loads. The scheduler forms
-``sched_core_flush_early`` from ``rx_srst_next``, ``gen_sched_write_next`` and
-the next value of its own running flag, and every unit that uses the flush
-keeps a flop of it (``flush_q``): the scheduler, the update path, the lane read
-mux, both request stages, each of the 128 syndrome queues, the generator
-buffers, the write routing, the retire scanner, the output sequencer, the block
-table, the delay line and each of the 80 flip-map banks. The window memory
-registers two further copies for the closing store and the output merge. Every
-copy resets to low, because ``rx_srst`` is still low in the first cycle after
-the release of ``rst_n``. The flush therefore acts in exactly the cycle given
-above, and no port moves. If you drive the core from a testbench, you must give
-``rx_srst_next`` a cycle before ``rx_srst``. The bound checkers assert that
-``rx_srst_next`` and ``gen_sched_write_next`` equal ``rx_srst`` and the write
-valid of the following cycle, and that the registered flush equals the flush
-formed from ``rx_srst`` and the write valid in every cycle.
+The core is flushed in every cycle in which ``rx_srst`` is high, and in every
+cycle in which it runs (``core_ctl_w_in_use`` above zero) and the generator
+writes no row pair. The flush reaches about 700 input pins of the units across
+the core, so it is decided a cycle ahead and registered next to its loads.
+Every signal on the way leaves a register of the unit it comes from, so gates
+lie in the scheduler alone (section Timing between units). The control unit
+gives ``rx_srst_next`` from a register that it loads with the RX_SRST of the
+cycle after next. It decodes a write to CTRL already in the APB setup phase,
+in which the address, direction, write data and strobes are valid, because
+the access phase follows in the next cycle and completes there, ``pready``
+being high from cycle R on. In a setup phase of a CTRL write, and in an access
+phase of one that ``pready`` holds before R, the register takes the RX_SRST
+that the write will leave, and in every other cycle the RX_SRST of the next
+cycle from the register file's next-state logic. It is cleared and released
+like the flop that drives ``pready``, a cycle before the control unit's own
+reset stage, so that a CTRL write that waits through the reset and completes
+in R flushes from R + 1. The syndrome generator gives
+``gen_sched_write_next`` straight from its write register, and the scheduler
+forms ``sched_core_flush_early`` from ``rx_srst_next``, that write register
+masked by ``rx_srst`` of the same cycle, and the next value of its own running
+flag. Every unit that uses the flush keeps a flop of it (``flush_q``) that
+loads ``sched_core_flush_early`` directly: the scheduler, the update path, the
+lane read mux, both request stages, each of the 128 syndrome queues, the
+generator buffers, the write routing, the retire scanner, the output
+sequencer, the block table, the delay line and each of the 80 flip-map banks.
+The window memory registers two further copies for the closing store and the
+output merge in the same way. Every copy resets to low. The flush therefore
+acts in exactly the cycle given above, and no port moves. If you drive the
+core from a testbench, you must give ``rx_srst_next`` a cycle before
+``rx_srst``. The bound checkers assert that ``rx_srst_next`` equals
+``rx_srst`` of the following cycle, that the control unit's register equals
+the next RX_SRST of the register file's next-state logic in every cycle, which
+holds only for an APB master that keeps the rules above, that the generator's
+write register masked by ``rx_srst`` equals the write valid of the following
+cycle, and that the registered flush equals the rule of the first sentence.
 
 The other wide signals between the units are registered in the same way, from
-a value decided a cycle ahead. The set memories register their clear from the
-flush and the retire event of the next cycle, the flip-map banks register the
-block slot clear, the generator buffers keep their own copy of the forming
-memory, and the update path registers the issue valid and issue cycle. The
-output sequencer gives the read of the next cycle. The delay line registers it,
-the window memory registers one copy for the closing store and one for the
-output merge, and the flip map registers it as a read and an address for each
-of its 16 rows and as the row and column selects of its segments. The slot
-state (``sched_upd_slot``) leaves the scheduler straight from its slot
-register. Its decoded set reaches the lane read mux, which selects one of the
-seven set memories for the 16 lanes, and the four slot registers of the update
-path. Slot 0 takes its sets and column kind from the W adopted in its own first
-cycle E_m, so the control unit gives ``ctl_core_w_next``, the value that the W
-shadow holds in the next cycle. This is the clamped RX_CFG.W when the shadow
-loads and the held value otherwise. In cycle E_m - 1 the scheduler forms slot 0
-from it and from the epoch set, epoch count and effective window of the next
-cycle, and in cycle E_m it still adopts W_m from ``ctl_core_w`` for its own
-epoch registers. Both paths clamp their input to 2..6 and then take the
-effective window w_m = min(W, w_(m-1) + 1), so slot 0 decodes
-a_m = m - w_m + 1 and closes a block unless w_m > w_(m-1). Slots 1 to
+a value decided a cycle ahead. The scheduler gives each of the seven set
+memories its clear of the next cycle (``sched_upd_clear_early``), formed from
+the flush and the retire event of the next cycle, and the memory registers it.
+The flip-map banks register the block slot clear, the generator buffers keep
+their own copy of the forming memory, and the update path registers the issue
+valid and issue cycle. The output sequencer gives the read of the next cycle.
+The delay line registers it, the window memory registers one copy for the
+closing store and one for the output merge, and the flip map registers it as a
+read and an address for each of its 16 rows and as the row and column selects
+of its segments. The slot state (``sched_upd_slot``) leaves the scheduler
+straight from its slot register. Its decoded set reaches the lane read mux,
+which selects one of the seven set memories for the 16 lanes, and the four
+slot registers of the update path.
+
+Slot 0 takes its sets and column kind from the W adopted in its own first
+cycle E_m, so in cycle E_m - 1 the scheduler needs the value that the W shadow
+holds in the next cycle. It forms that value itself from register outputs:
+when ``deframer_core_frame_start`` is high, ``align_core_in_frame`` is low or
+``rx_srst`` is high, the shadow loads and the value is ``ctl_core_w_loaded``,
+and otherwise it is the shadow's W, ``ctl_core_w``. This repeats the load rule
+of the receive shadow in the control unit. In cycle E_m - 1 the scheduler
+forms slot 0 from that value and from the epoch set, epoch count and
+effective window of the next cycle, and in cycle E_m it still adopts W_m from
+``ctl_core_w`` for its own epoch registers. Both paths clamp their input to
+2..6 and then take the effective window w_m = min(W, w_(m-1) + 1), so slot 0
+decodes a_m = m - w_m + 1 and closes a block unless w_m > w_(m-1). Slots 1 to
 J_m - 1 take their sets from the epoch registers only. If you drive the core
-from a testbench, you must give ``ctl_core_w_next`` a cycle before
-``ctl_core_w``, as for ``rx_srst_next``. The checkers of the control unit and
-the scheduler assert that ``ctl_core_w_next`` equals ``ctl_core_w`` of the
-following cycle, and the scheduler's checker asserts that slot 0 decodes a_m of
-the effective window w_m and closes a block exactly when w_m <= w_(m-1). The test
+from a testbench, you can hold ``align_core_in_frame`` low, so that the
+scheduler takes ``ctl_core_w_loaded`` as the next W in every cycle, and give
+``ctl_core_w`` that value a cycle later, as ``tb_dec_core`` does. The core
+tests then never select the shadow's held W or its load at a frame start, and
+only the top-level tests, where the control unit's shadow is the reference,
+check that part. The checkers assert that the scheduler's next W equals
+``ctl_core_w`` of the following cycle, that ``ctl_core_w_loaded`` equals the
+W that the shadow would load, and that slot 0 decodes a_m of the effective
+window w_m and closes a block exactly when w_m <= w_(m-1). The test
 ``dec_core_w_at_start`` drives the planned W only in the cycle of each epoch
 start, and 6 (or 2 where the plan is 6) in every other cycle. The selects
 inside the output merge stay as they are, because they come from

@@ -417,3 +417,54 @@ the specification.
      - Wording
      - Section Receive path gives it once for every count.
      - ``gl_bei_sum_lof``
+
+Review of the registered flush and W sources
+============================================
+
+RX_SRST and the W of the next cycle now reach the scheduler from registers,
+with a write to CTRL decoded in its APB setup phase, and the scheduler forms
+the set-memory clears. The change was read, before the RTL landed, by a
+reviewer who saw only the requirements and the changed specification. The
+reviewer worked APB sequences, resets and W writes through it cycle by cycle
+and found the flush in c + 1 and the next W correct in each. The findings
+were faults of the text and of the port budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RF-1
+     - With 600 ps outside every port, a register in the control unit could take 2,400 ps to its port, the scheduler 1,800 ps and a flush register's load another 2,400 ps, 6,600 ps in all, although every unit met its own constraints.
+     - Wrong timing inside the block
+     - The layouts give every ``*_early`` input 2,400 ps of input delay and the registers that feed the scheduler's gates 2,400 ps of output delay, so the ends of each path that have no gates must fit in 600 ps.
+     - ``make pnr`` of the units with such ports (sign-off report, section Layout)
+   * - RF-2
+     - The output budget read as valid from 0 ps after the edge to 600 ps before the next one, which ``prdata`` cannot meet when ``psel`` arrives at 600 ps.
+     - Wrong port timing
+     - Outputs settle by 600 ps before the next edge and can change from 0 ps after the edge.
+     - The layout constraints (600 ps maximum and 0 ps minimum output delay)
+   * - RF-3
+     - ``pready`` was named both as a register and as following the APB inputs through gates.
+     - Contradiction
+     - ``pready`` leaves a register, and only ``prdata`` and ``pslverr`` follow the APB inputs.
+     - None, a text fault
+   * - RF-4
+     - The checker's flush rule had no running flag, while the early flush used one, and the rule itself was given nowhere.
+     - Ambiguous rule
+     - The rule is given once: flushed while ``rx_srst`` is high or while the core runs and the generator writes no row pair, and the checker asserts that rule.
+     - Scheduler checker in every ``dec_core_*`` and top-level test
+   * - RF-5
+     - ``tb_dec_core`` holds the in-frame input low, so the core tests never select the shadow's held W or its load at a frame start, and a scheduler that ignored the frame start would pass them.
+     - Verification gap
+     - The text says so. At the top level the control unit's shadow is the reference of the scheduler's next W.
+     - Top-level tests with the scheduler checker, and a planted fault that ignores the frame start (below)
+   * - RF-6
+     - A master reset after the setup phase of a CTRL write that sets RX_SRST flushes the decoder for one cycle with CTRL unchanged, and the text gave no outcome.
+     - Frames lost on a protocol fault
+     - The specification states the APB4 rule and this outcome.
+     - No test drops a transfer. The testbench's APB master keeps the rules, and the control unit's checker asserts the prediction in every test

@@ -184,6 +184,17 @@ the stream at line rate. The data, ``tdest`` and ``tuser`` outputs of
 ``m_client`` and the data of ``m_gcc`` are defined only while their
 ``tvalid`` is high.
 
+Every input except ``rst_n`` must be valid from 600 ps after the rising edge
+of ``clk`` and held until 20 ps after the next one. Every output settles by
+600 ps before the next rising edge and can change from 0 ps after the edge.
+These budgets hold at the slow and the fast corner, and the units at the ports
+are laid out with them (sign-off report, section Layout). ``prdata`` and
+``pslverr`` follow ``psel``, ``penable``, ``pwrite`` and ``paddr`` through
+gates in the same cycle, and ``s_client_tready`` follows ``s_client_tdest``,
+so a path from your APB master or client source through the block and back
+to it must fit in one cycle with both budgets. ``pready`` leaves a register.
+``rst_n`` is synchronized inside the block.
+
 Frame format
 ============
 
@@ -752,8 +763,14 @@ Registers
 
 Registers are 32 bits at word-aligned byte addresses. A read or write acts in
 the cycle that completes it (``psel``, ``penable`` and ``pready`` high). The
-address is decoded in that cycle, and ``paddr`` and ``pwrite`` must be held
-from setup to completion as APB4 requires. A read returns the value that the
+address is decoded in that cycle. A write to CTRL is also decoded in its setup
+phase, so that RX_SRST reaches the decoder in time. ``paddr``, ``pwrite``,
+``pwdata`` and ``pstrb`` must therefore be held from the setup phase to
+completion, and every setup phase must be followed by its access phase, as
+APB4 requires. A master that drops a transfer after the setup phase of a CTRL
+write that sets RX_SRST, for example at its own reset, flushes the decoder for
+one cycle although CTRL does not change, and the frames in the decoder are
+lost. A read returns the value that the
 register holds at the start of that cycle, so a write or event in the same
 cycle is seen by the next read. In this document the value of a register or
 field in cycle n is the value that a read in cycle n returns, and a value
