@@ -19,6 +19,7 @@ module acf_ctl_chk
     input logic                              ctl_tx_srst,
     input logic                              ctl_rx_srst,
     input logic                              ctl_rx_srst_next,
+    input logic                              ctrl_next_rx_srst,
     input logic                              client_ctl_frame_end,
     input tx_mode_t                          ctl_client_mode,
     input logic                              ctl_line_prbs_gen_en,
@@ -191,6 +192,10 @@ module acf_ctl_chk
   a_rx_srst_next :
   assert property (ctl_rx_srst == $past(ctl_rx_srst_next));
 
+  // RX_SRST predicted from the APB setup phase, which needs a legal APB4 master
+  a_rx_srst_next_predicted :
+  assert property (ctl_rx_srst_next == ctrl_next_rx_srst);
+
   // W shown a cycle ahead to the decoding core
   a_core_w_next :
   assert property (ctl_core_w == $past(ctl_core_w_next));
@@ -327,6 +332,7 @@ bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
     .ctl_tx_srst(ctl_tx_srst),
     .ctl_rx_srst(ctl_rx_srst),
     .ctl_rx_srst_next(ctl_rx_srst_next),
+    .ctrl_next_rx_srst(u_regs.ctrl_next.rx_srst),
     .client_ctl_frame_end(client_ctl_frame_end),
     .ctl_client_mode(ctl_client_mode),
     .ctl_line_prbs_gen_en(ctl_line_prbs_gen_en),

@@ -6,6 +6,7 @@ module acf_apb_regs
 (
     input  logic                                      clk,
     input  logic                                      rst_n,
+    input  logic                                      ready_rst_n,
     input  logic                                      ready,
     input  logic        [APB_ADDR_W-1:0]              paddr,
     input  logic                                      psel,
@@ -40,6 +41,13 @@ module acf_apb_regs
   ctrl_reg_t                                   ctrl_next;
   cfg_regs_t                                   cfg_q;
   cfg_regs_t                                   cfg_next;
+  logic                                        ctrl_write_ahead;
+  // Only RX_SRST of the merged word is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctrl_reg_t                                   ctrl_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        rx_srst_ahead;
+  logic                                        rx_srst_next_q;
   logic      [  REG_WORDS-1:0][APB_DATA_W-1:0] read_data;
 
   // Decode the address held through the access phase
@@ -143,11 +151,28 @@ module acf_apb_regs
     end
   end
 
+  // Predict RX_SRST of the cycle after next. APB4 holds the address, direction and data from
+  // the setup phase to completion, so a CTRL write that completes in the next cycle is seen now
+  // in its setup phase or in a waiting access phase, and no CTRL write completes in this one.
+  assign ctrl_write_ahead = psel & pwrite & access_mapped & (access_index == REG_CTRL)
+      & (~penable | ~ready);
+  assign ctrl_ahead = ctrl_reg_t'(byte_merge(ctrl_q, pwdata, pstrb));
+  assign rx_srst_ahead = ctrl_write_ahead ? ctrl_ahead.rx_srst : ctrl_next.rx_srst;
+
+  // Show RX_SRST a cycle ahead to the decoding core from a flop. Reset it with pready and not
+  // with the registers, so that it already captures in the last cycle with pready low, from
+  // which an access held through the reset completes.
+  always_ff @(posedge clk or negedge ready_rst_n) begin
+    if (!ready_rst_n) begin
+      rx_srst_next_q <= 1'b0;
+    end else begin
+      rx_srst_next_q <= rx_srst_ahead;
+    end
+  end
+
   assign tx_srst      = ctrl_q.tx_srst;
   assign rx_srst      = ctrl_q.rx_srst;
+  assign rx_srst_next = rx_srst_next_q;
   assign cfg          = cfg_q;
-
-  // Show RX_SRST a cycle ahead to the decoding core
-  assign rx_srst_next = ctrl_next.rx_srst;
 
 endmodule

@@ -124,6 +124,7 @@ module acf_ctl
   acf_apb_regs u_regs (
       .clk(clk),
       .rst_n(unit_rst_n),
+      .ready_rst_n(rst_n),
       .ready(apb_ready_q),
       .paddr(paddr),
       .psel(psel),
