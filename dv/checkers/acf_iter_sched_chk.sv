@@ -265,7 +265,7 @@ module acf_iter_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) ctl_core_w == $past(ctl_core_w_next));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      gen_upd_write.valid == $past(gen_sched_write_next));
+      gen_upd_write.valid == $past(gen_sched_write_next && !rx_srst));
 
   // Flush empties the schedule
   assert property (@(posedge clk) disable iff (!rst_n)

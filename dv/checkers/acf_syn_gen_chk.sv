@@ -95,7 +95,7 @@ module acf_syn_gen_chk
 
   a_write_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gen_upd_write.valid == $past(gen_sched_write_next))
+      gen_upd_write.valid == $past(gen_sched_write_next && !rx_srst))
   else $error("write valid differs from the value shown a cycle ahead");
 
   // Block start pulse

@@ -147,6 +147,6 @@ module acf_syn_gen
   end
 
   assign gen_upd_write.valid  = write_q3;
-  assign gen_sched_write_next = write_q2 & ~rx_srst;
+  assign gen_sched_write_next = write_q2;
 
 endmodule
