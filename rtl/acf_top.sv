@@ -88,7 +88,7 @@ module acf_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                              gen_sched_write_next;
   logic         [           W_W-1:0]                 ctl_core_w;
-  logic         [           W_W-1:0]                 ctl_core_w_next;
+  logic         [           W_W-1:0]                 ctl_core_w_loaded;
   logic                                              ctl_window_fec_bypass;
 
   logic                                              ctl_deframer_fec_bypass;
@@ -216,7 +216,7 @@ module acf_top
       .ctl_align_n_lock(ctl_align_n_lock),
       .ctl_align_n_loss(ctl_align_n_loss),
       .ctl_core_w(ctl_core_w),
-      .ctl_core_w_next(ctl_core_w_next),
+      .ctl_core_w_loaded(ctl_core_w_loaded),
       .ctl_window_fec_bypass(ctl_window_fec_bypass),
       .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
       .ctl_line_prbs_chk_en(ctl_line_prbs_chk_en),
@@ -337,7 +337,9 @@ module acf_top
       .gen_upd_write(gen_upd_write),
       .gen_sched_write_next(gen_sched_write_next),
       .ctl_core_w(ctl_core_w),
-      .ctl_core_w_next(ctl_core_w_next),
+      .ctl_core_w_loaded(ctl_core_w_loaded),
+      .deframer_core_frame_start(deframer_ctl_frame_start),
+      .align_core_in_frame(align_ctl_in_frame),
       .ctl_window_fec_bypass(ctl_window_fec_bypass),
       .window_deframer_word(window_deframer_word),
       .window_deframer_next_word(window_deframer_next_word),

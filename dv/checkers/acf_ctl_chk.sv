@@ -38,7 +38,8 @@ module acf_ctl_chk
     input logic         [ ALIGN_FIELD_W-1:0] ctl_align_n_lock,
     input logic         [ ALIGN_FIELD_W-1:0] ctl_align_n_loss,
     input logic         [           W_W-1:0] ctl_core_w,
-    input logic         [           W_W-1:0] ctl_core_w_next,
+    input logic         [           W_W-1:0] ctl_core_w_loaded,
+    input logic         [           W_W-1:0] shadow_w_loaded,
     input logic                              ctl_window_fec_bypass,
     input logic                              ctl_deframer_fec_bypass,
     input logic                              ctl_line_prbs_chk_en,
@@ -196,9 +197,12 @@ module acf_ctl_chk
   a_rx_srst_next_predicted :
   assert property (ctl_rx_srst_next == ctrl_next_rx_srst);
 
-  // W shown a cycle ahead to the decoding core
+  // W that the shadow loads, from which the decoding core forms the W of the next cycle
+  a_core_w_loaded :
+  assert property (ctl_core_w_loaded == shadow_w_loaded);
+
   a_core_w_next :
-  assert property (ctl_core_w == $past(ctl_core_w_next));
+  assert property (ctl_core_w == $past(rx_boundary ? ctl_core_w_loaded : ctl_core_w));
 
   // Slave side of APB4
   a_apb_ready :
@@ -351,7 +355,8 @@ bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
     .ctl_align_n_lock(ctl_align_n_lock),
     .ctl_align_n_loss(ctl_align_n_loss),
     .ctl_core_w(ctl_core_w),
-    .ctl_core_w_next(ctl_core_w_next),
+    .ctl_core_w_loaded(ctl_core_w_loaded),
+    .shadow_w_loaded(u_shadow.rx_shadow_loaded.w),
     .ctl_window_fec_bypass(ctl_window_fec_bypass),
     .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
     .ctl_line_prbs_chk_en(ctl_line_prbs_chk_en),

@@ -17,7 +17,7 @@ module acf_iter_sched_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                         gen_sched_write_next,
     input logic         [      W_W-1:0] ctl_core_w,
-    input logic         [      W_W-1:0] ctl_core_w_next,
+    input logic         [      W_W-1:0] w_next,
     input logic                         sched_core_flush,
     input logic         [SET_SEL_W-1:0] sched_upd_forming,
     input slot_state_t                  sched_upd_slot,
@@ -262,7 +262,7 @@ module acf_iter_sched_chk
   // decided early
   assert property (@(posedge clk) disable iff (!rst_n) rx_srst == $past(rx_srst_next));
 
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_core_w == $past(ctl_core_w_next));
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_core_w == $past(w_next));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       gen_upd_write.valid == $past(gen_sched_write_next && !rx_srst));

@@ -14,7 +14,9 @@ module acf_iter_sched
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           gen_sched_write_next,
     input  logic         [        W_W-1:0] ctl_core_w,
-    input  logic         [        W_W-1:0] ctl_core_w_next,
+    input  logic         [        W_W-1:0] ctl_core_w_loaded,
+    input  logic                           deframer_core_frame_start,
+    input  logic                           align_core_in_frame,
     output logic                           sched_core_flush_early,
     output logic         [  SET_SEL_W-1:0] sched_upd_forming_early,
     output slot_state_t                    sched_upd_slot,
@@ -109,6 +111,7 @@ module acf_iter_sched
   set_sel_t epoch_set_ahead;
   window_t window_ahead;
   logic epoch_start_ahead;
+  window_t w_next;
   window_t window_new_ahead;
   set_sel_t oldest_new_ahead;
   slot_state_t slot_first_ahead;
@@ -256,9 +259,13 @@ module acf_iter_sched
 
   assign epoch_start_ahead = running_next & (phase_ahead == '0);
 
+  // Take the W of the next cycle by the load rule of the receive shadow
+  assign w_next = (deframer_core_frame_start | ~align_core_in_frame | rx_srst) ?
+      ctl_core_w_loaded : ctl_core_w;
+
   // Form slot 0 a cycle ahead, from the epoch state and the W of the next cycle
   always_comb begin
-    window_new_ahead = window_adopted(ctl_core_w_next, window_ahead);
+    window_new_ahead = window_adopted(w_next, window_ahead);
     oldest_new_ahead = set_sub(epoch_set_ahead, set_sel_t'(window_new_ahead - 1'b1));
 
     slot_first_ahead = '0;

@@ -27,6 +27,8 @@ module acf_apb_regs
     output logic                                      rx_srst,
     output logic                                      rx_srst_next,
     output cfg_regs_t                                 cfg,
+    output logic                                      rx_cfg_write,
+    output logic        [       W_W-1:0]              rx_cfg_w_next,
     output logic                                      irq_mask_write,
     output logic        [     IRQ_W-1:0]              irq_mask_data,
     output logic        [     IRQ_W-1:0]              irq_clear
@@ -170,9 +172,11 @@ module acf_apb_regs
     end
   end
 
-  assign tx_srst      = ctrl_q.tx_srst;
-  assign rx_srst      = ctrl_q.rx_srst;
-  assign rx_srst_next = rx_srst_next_q;
-  assign cfg          = cfg_q;
+  assign tx_srst       = ctrl_q.tx_srst;
+  assign rx_srst       = ctrl_q.rx_srst;
+  assign rx_srst_next  = rx_srst_next_q;
+  assign cfg           = cfg_q;
+  assign rx_cfg_write  = written(REG_RX_CFG);
+  assign rx_cfg_w_next = cfg_next.rx_cfg.w;
 
 endmodule

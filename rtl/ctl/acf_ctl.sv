@@ -53,7 +53,7 @@ module acf_ctl
     output logic         [ALIGN_FIELD_W-1:0] ctl_align_n_lock,
     output logic         [ALIGN_FIELD_W-1:0] ctl_align_n_loss,
     output logic         [          W_W-1:0] ctl_core_w,
-    output logic         [          W_W-1:0] ctl_core_w_next,
+    output logic         [          W_W-1:0] ctl_core_w_loaded,
     output logic                             ctl_window_fec_bypass,
     output logic                             ctl_deframer_fec_bypass,
     output logic                             ctl_line_prbs_chk_en,
@@ -80,6 +80,8 @@ module acf_ctl
 );
 
   cfg_regs_t                               cfg;
+  logic                                    rx_cfg_write;
+  logic        [     W_W-1:0]              rx_cfg_w_next;
   tx_shadow_t                              tx_shadow;
   rx_shadow_t                              rx_shadow;
   status_reg_t                             status;
@@ -145,6 +147,8 @@ module acf_ctl
       .rx_srst(ctl_rx_srst),
       .rx_srst_next(ctl_rx_srst_next),
       .cfg(cfg),
+      .rx_cfg_write(rx_cfg_write),
+      .rx_cfg_w_next(rx_cfg_w_next),
       .irq_mask_write(irq_mask_write),
       .irq_mask_data(irq_mask_data),
       .irq_clear(irq_clear)
@@ -155,6 +159,8 @@ module acf_ctl
       .clk(clk),
       .rst_n(unit_rst_n),
       .cfg(cfg),
+      .rx_cfg_write(rx_cfg_write),
+      .rx_cfg_w_next(rx_cfg_w_next),
       .tx_reset(ctl_tx_srst),
       .tx_frame_end(client_ctl_frame_end),
       .rx_reset(ctl_rx_srst),
@@ -162,7 +168,7 @@ module acf_ctl
       .rx_frame_start(deframer_ctl_frame_start),
       .tx_shadow(tx_shadow),
       .rx_shadow(rx_shadow),
-      .rx_w_next(ctl_core_w_next)
+      .rx_w_loaded(ctl_core_w_loaded)
   );
 
   assign ctl_line_prbs_gen_en    = tx_shadow.prbs_gen_en;

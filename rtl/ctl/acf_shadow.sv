@@ -7,6 +7,8 @@ module acf_shadow
     input  logic                 clk,
     input  logic                 rst_n,
     input  cfg_regs_t            cfg,
+    input  logic                 rx_cfg_write,
+    input  logic       [W_W-1:0] rx_cfg_w_next,
     input  logic                 tx_reset,
     input  logic                 tx_frame_end,
     input  logic                 rx_reset,
@@ -14,7 +16,7 @@ module acf_shadow
     input  logic                 rx_frame_start,
     output tx_shadow_t           tx_shadow,
     output rx_shadow_t           rx_shadow,
-    output logic       [W_W-1:0] rx_w_next
+    output logic       [W_W-1:0] rx_w_loaded
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -40,6 +42,13 @@ module acf_shadow
     return shadow;
   endfunction
 
+  // Clamp W to the supported range
+  function automatic logic [W_W-1:0] rx_w_of(input logic [W_W-1:0] w);
+    if (w < W_W'(W_MIN)) return W_W'(W_MIN);
+    if (w > W_W'(W_MAX)) return W_W'(W_MAX);
+    return w;
+  endfunction
+
   // Apply the receive limits
   function automatic rx_shadow_t rx_shadow_of(
       input rx_cfg_reg_t rx_cfg, input align_cfg_reg_t align_cfg, input line_cfg_reg_t line_cfg);
@@ -52,13 +61,8 @@ module acf_shadow
     if (align_cfg.n_lock < ALIGN_FIELD_W'(N_LOCK_MIN)) begin
       shadow.align_n_lock = ALIGN_FIELD_W'(N_LOCK_MIN);
     end
-    shadow.align_n_loss = (align_cfg.n_loss == '0) ? ALIGN_FIELD_W'(1) : align_cfg.n_loss;
-    shadow.w = rx_cfg.w;
-    if (rx_cfg.w < W_W'(W_MIN)) begin
-      shadow.w = W_W'(W_MIN);
-    end else if (rx_cfg.w > W_W'(W_MAX)) begin
-      shadow.w = W_W'(W_MAX);
-    end
+    shadow.align_n_loss    = (align_cfg.n_loss == '0) ? ALIGN_FIELD_W'(1) : align_cfg.n_loss;
+    shadow.w               = rx_w_of(rx_cfg.w);
     shadow.fec_bypass      = rx_cfg.fec_bypass;
     shadow.prbs_chk_en     = line_cfg.prbs_chk_en;
     shadow.client_loopback = line_cfg.client_loopback;
@@ -77,11 +81,12 @@ module acf_shadow
       CFG_REGS_RESET.rx_cfg, CFG_REGS_RESET.align_cfg, CFG_REGS_RESET.line_cfg
   );
 
-  logic       tx_load;
-  logic       rx_load;
-  tx_shadow_t tx_shadow_q;
-  rx_shadow_t rx_shadow_q;
-  rx_shadow_t rx_shadow_loaded;
+  logic                 tx_load;
+  logic                 rx_load;
+  tx_shadow_t           tx_shadow_q;
+  rx_shadow_t           rx_shadow_q;
+  rx_shadow_t           rx_shadow_loaded;
+  logic       [W_W-1:0] rx_w_loaded_q;
 
   // Load at the frame boundary of each path
   assign tx_load = tx_frame_end | tx_reset;
@@ -108,7 +113,16 @@ module acf_shadow
   assign tx_shadow = tx_shadow_q;
   assign rx_shadow = rx_shadow_q;
 
-  // Show W a cycle ahead to the decoding core
-  assign rx_w_next = rx_load ? rx_shadow_loaded.w : rx_shadow_q.w;
+  // Register the W that the receive shadow loads, written with RX_CFG, so that the decoding
+  // core forms the W of the next cycle from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_w_loaded_q <= RX_SHADOW_RESET.w;
+    end else if (rx_cfg_write) begin
+      rx_w_loaded_q <= rx_w_of(rx_cfg_w_next);
+    end
+  end
+
+  assign rx_w_loaded = rx_w_loaded_q;
 
 endmodule

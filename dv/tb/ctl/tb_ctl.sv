@@ -92,7 +92,7 @@ module tb_ctl;
   logic [ALIGN_FIELD_W-1:0] ctl_align_n_lock;
   logic [ALIGN_FIELD_W-1:0] ctl_align_n_loss;
   logic [W_W-1:0] ctl_core_w;
-  logic [W_W-1:0] ctl_core_w_next;
+  logic [W_W-1:0] ctl_core_w_loaded;
   logic ctl_window_fec_bypass;
   logic ctl_deframer_fec_bypass;
   logic ctl_line_prbs_chk_en;

@@ -8,7 +8,7 @@ bind acf_iter_sched acf_iter_sched_chk u_acf_iter_sched_chk (
     .gen_upd_write     (gen_upd_write),
     .gen_sched_write_next(gen_sched_write_next),
     .ctl_core_w        (ctl_core_w),
-    .ctl_core_w_next   (ctl_core_w_next),
+    .w_next            (w_next),
     .sched_core_flush  (flush_q),
     .sched_upd_forming (forming_q),
     .sched_upd_slot    (sched_upd_slot),

@@ -57,7 +57,7 @@ module tb_dec_core;
   logic gen_sched_write_next;
   logic gen_sched_block_start;
   logic [W_W-1:0] ctl_core_w;
-  logic [W_W-1:0] ctl_core_w_next;
+  logic [W_W-1:0] ctl_core_w_loaded;
   logic ctl_window_fec_bypass;
   rx_word_t window_deframer_word;
   rx_word_t window_deframer_next_word;
@@ -87,6 +87,8 @@ module tb_dec_core;
       .gen_sched_block_start(gen_sched_block_start)
   );
 
+  // Hold the receive path out of frame, so that the scheduler takes the driven W of the next
+  // cycle as it is
   acf_dec_core dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -97,7 +99,9 @@ module tb_dec_core;
       .gen_upd_write            (gen_upd_write),
       .gen_sched_write_next     (gen_sched_write_next),
       .ctl_core_w               (ctl_core_w),
-      .ctl_core_w_next          (ctl_core_w_next),
+      .ctl_core_w_loaded        (ctl_core_w_loaded),
+      .deframer_core_frame_start(1'b0),
+      .align_core_in_frame      (1'b0),
       .ctl_window_fec_bypass    (ctl_window_fec_bypass),
       .window_deframer_word     (window_deframer_word),
       .window_deframer_next_word(window_deframer_next_word),
@@ -332,7 +336,7 @@ module tb_dec_core;
     channel = new(seed * 31 + 5, 0, config_value.ratio);
     tx.restart();
     model = new(bch);
-    ctl_core_w_next <= W_W'(w_input(config_value));
+    ctl_core_w_loaded <= W_W'(w_input(config_value));
 
     // Build, encode and corrupt the frames
     highest_w = 0;
@@ -485,7 +489,7 @@ module tb_dec_core;
       align_pair <= in.pair;
       align_primer <= in.primer;
       ctl_core_w <= W_W'(in.w);
-      ctl_core_w_next <= W_W'(w_input(config_value));
+      ctl_core_w_loaded <= W_W'(w_input(config_value));
       ctl_window_fec_bypass <= in.bypass;
       n++;
     end
@@ -554,7 +558,7 @@ module tb_dec_core;
     align_pair = '0;
     align_primer = 1'b0;
     ctl_core_w = W_W'(2);
-    ctl_core_w_next = W_W'(2);
+    ctl_core_w_loaded = W_W'(2);
     ctl_window_fec_bypass = 1'b0;
     repeat (4) @(negedge clk);
     rst_n <= 1'b1;
