@@ -34,7 +34,7 @@ module acf_dec_core
   logic                                              sched_upd_issue_valid_early;
   logic            [ISSUE_IDX_W-1:0]                 sched_upd_issue_index_early;
   set_event_t                                        sched_upd_retire;
-  set_event_t                                        sched_upd_retire_early;
+  logic            [   SET_MEMS-1:0]                 sched_upd_clear_early;
   close_event_t                                      sched_window_close;
   set_event_t                                        sched_window_clear_early;
   scan_result_t                                      upd_window_scan;
@@ -78,7 +78,7 @@ module acf_dec_core
       .sched_upd_issue_valid_early(sched_upd_issue_valid_early),
       .sched_upd_issue_index_early(sched_upd_issue_index_early),
       .sched_upd_retire           (sched_upd_retire),
-      .sched_upd_retire_early     (sched_upd_retire_early),
+      .sched_upd_clear_early      (sched_upd_clear_early),
       .sched_window_close         (sched_window_close),
       .sched_window_clear_early   (sched_window_clear_early),
       .core_ctl_w_in_use          (core_ctl_w_in_use)
@@ -95,7 +95,7 @@ module acf_dec_core
       .sched_upd_issue_valid_early(sched_upd_issue_valid_early),
       .sched_upd_issue_index_early(sched_upd_issue_index_early),
       .sched_upd_retire           (sched_upd_retire),
-      .sched_upd_retire_early     (sched_upd_retire_early),
+      .sched_upd_clear_early      (sched_upd_clear_early),
       .window_upd_fm_state        (window_upd_fm_state),
       .upd_window_fm_port         (upd_window_fm_port),
       .window_upd_cs_free         (window_upd_cs_free),

@@ -23,7 +23,7 @@ module acf_iter_sched
     output logic                           sched_upd_issue_valid_early,
     output logic         [ISSUE_IDX_W-1:0] sched_upd_issue_index_early,
     output set_event_t                     sched_upd_retire,
-    output set_event_t                     sched_upd_retire_early,
+    output logic         [   SET_MEMS-1:0] sched_upd_clear_early,
     output close_event_t                   sched_window_close,
     output set_event_t                     sched_window_clear_early,
     output logic         [        W_W-1:0] core_ctl_w_in_use
@@ -124,6 +124,7 @@ module acf_iter_sched
   phase_t retire_offset;
   logic retire_next;
   set_event_t retire_event_next;
+  set_event_t retire_event_early;
   close_event_t close_event_next;
   set_event_t clear_event_next;
 
@@ -381,8 +382,16 @@ module acf_iter_sched
 
   // Give the retire and clear events a cycle ahead, for the set memories and the flip-map banks
   // to register next to their loads
-  assign sched_upd_retire_early = (flush_q || !running_q) ? '0 : retire_event_next;
+  assign retire_event_early = (flush_q || !running_q) ? '0 : retire_event_next;
   assign sched_window_clear_early = (flush_q || !running_q) ? '0 : clear_event_next;
+
+  // Clear each set memory a cycle after a flush or its retire event
+  always_comb begin
+    for (int mem = 0; mem < SET_MEMS; mem++) begin
+      sched_upd_clear_early[mem] = sched_core_flush_early
+          | (retire_event_early.valid && retire_event_early.index == set_sel_t'(mem));
+    end
+  end
 
   assign core_ctl_w_in_use = window_q;
 

@@ -17,7 +17,7 @@ module acf_upd_path
     input  logic                                              sched_upd_issue_valid_early,
     input  logic            [ISSUE_IDX_W-1:0]                 sched_upd_issue_index_early,
     input  set_event_t                                        sched_upd_retire,
-    input  set_event_t                                        sched_upd_retire_early,
+    input  logic            [   SET_MEMS-1:0]                 sched_upd_clear_early,
     input  fm_queue_state_t [   FM_BANKS-1:0]                 window_upd_fm_state,
     output fm_port_t        [   FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
     input  logic            [ CS_COUNT_W-1:0]                 window_upd_cs_free,
@@ -46,7 +46,6 @@ module acf_upd_path
   syn_t [SET_MEMS-1:0][LANES-1:0] mem_read_data;
   bank_write_t [SET_MEMS-1:0][SET_BANKS-1:0] mem_write;
   logic [SET_MEMS-1:0][CW_PER_SET-1:0] mem_nonzero;
-  logic [SET_MEMS-1:0] mem_clear_early;
   logic [SET_MEMS-1:0][SET_BANKS-1:0] bank_busy;
   // Write sources by memory, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -132,15 +131,12 @@ module acf_upd_path
     end
   end
 
-  // Set memories, cleared a cycle after a flush or a retire event decided here
+  // Set memories, cleared a cycle after a flush or a retire event
   for (genvar mem = 0; mem < SET_MEMS; mem++) begin : g_mem
-    assign mem_clear_early[mem] = sched_core_flush_early
-        | (sched_upd_retire_early.valid && sched_upd_retire_early.index == SET_SEL_W'(mem));
-
     acf_set_mem u_set_mem (
         .clk            (clk),
         .rst_n          (rst_n),
-        .mem_clear_early(mem_clear_early[mem]),
+        .mem_clear_early(sched_upd_clear_early[mem]),
         .mem_read_issue (issue_index),
         .mem_read_data  (mem_read_data[mem]),
         .mem_write      (mem_write[mem]),
