@@ -19,6 +19,7 @@ module acf_ctl_chk
     input logic                              ctl_tx_srst,
     input logic                              ctl_rx_srst,
     input logic                              ctl_rx_srst_next,
+    input logic                              ctrl_next_rx_srst,
     input logic                              client_ctl_frame_end,
     input tx_mode_t                          ctl_client_mode,
     input logic                              ctl_line_prbs_gen_en,
@@ -37,7 +38,8 @@ module acf_ctl_chk
     input logic         [ ALIGN_FIELD_W-1:0] ctl_align_n_lock,
     input logic         [ ALIGN_FIELD_W-1:0] ctl_align_n_loss,
     input logic         [           W_W-1:0] ctl_core_w,
-    input logic         [           W_W-1:0] ctl_core_w_next,
+    input logic         [           W_W-1:0] ctl_core_w_loaded,
+    input logic         [           W_W-1:0] shadow_w_loaded,
     input logic                              ctl_window_fec_bypass,
     input logic                              ctl_deframer_fec_bypass,
     input logic                              ctl_line_prbs_chk_en,
@@ -191,9 +193,16 @@ module acf_ctl_chk
   a_rx_srst_next :
   assert property (ctl_rx_srst == $past(ctl_rx_srst_next));
 
-  // W shown a cycle ahead to the decoding core
+  // RX_SRST predicted from the APB setup phase, which needs a legal APB4 master
+  a_rx_srst_next_predicted :
+  assert property (ctl_rx_srst_next == ctrl_next_rx_srst);
+
+  // W that the shadow loads, from which the decoding core forms the W of the next cycle
+  a_core_w_loaded :
+  assert property (ctl_core_w_loaded == shadow_w_loaded);
+
   a_core_w_next :
-  assert property (ctl_core_w == $past(ctl_core_w_next));
+  assert property (ctl_core_w == $past(rx_boundary ? ctl_core_w_loaded : ctl_core_w));
 
   // Slave side of APB4
   a_apb_ready :
@@ -327,6 +336,7 @@ bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
     .ctl_tx_srst(ctl_tx_srst),
     .ctl_rx_srst(ctl_rx_srst),
     .ctl_rx_srst_next(ctl_rx_srst_next),
+    .ctrl_next_rx_srst(u_regs.ctrl_next.rx_srst),
     .client_ctl_frame_end(client_ctl_frame_end),
     .ctl_client_mode(ctl_client_mode),
     .ctl_line_prbs_gen_en(ctl_line_prbs_gen_en),
@@ -345,7 +355,8 @@ bind acf_ctl acf_ctl_chk u_acf_ctl_chk (
     .ctl_align_n_lock(ctl_align_n_lock),
     .ctl_align_n_loss(ctl_align_n_loss),
     .ctl_core_w(ctl_core_w),
-    .ctl_core_w_next(ctl_core_w_next),
+    .ctl_core_w_loaded(ctl_core_w_loaded),
+    .shadow_w_loaded(u_shadow.rx_shadow_loaded.w),
     .ctl_window_fec_bypass(ctl_window_fec_bypass),
     .ctl_deframer_fec_bypass(ctl_deframer_fec_bypass),
     .ctl_line_prbs_chk_en(ctl_line_prbs_chk_en),

@@ -13,7 +13,9 @@ module acf_dec_core
     input  gen_write_t                      gen_upd_write,
     input  logic                            gen_sched_write_next,
     input  logic       [           W_W-1:0] ctl_core_w,
-    input  logic       [           W_W-1:0] ctl_core_w_next,
+    input  logic       [           W_W-1:0] ctl_core_w_loaded,
+    input  logic                            deframer_core_frame_start,
+    input  logic                            align_core_in_frame,
     input  logic                            ctl_window_fec_bypass,
     output rx_word_t                        window_deframer_word,
     output rx_word_t                        window_deframer_next_word,
@@ -32,7 +34,7 @@ module acf_dec_core
   logic                                              sched_upd_issue_valid_early;
   logic            [ISSUE_IDX_W-1:0]                 sched_upd_issue_index_early;
   set_event_t                                        sched_upd_retire;
-  set_event_t                                        sched_upd_retire_early;
+  logic            [   SET_MEMS-1:0]                 sched_upd_clear_early;
   close_event_t                                      sched_window_close;
   set_event_t                                        sched_window_clear_early;
   scan_result_t                                      upd_window_scan;
@@ -67,14 +69,16 @@ module acf_dec_core
       .gen_upd_write              (gen_upd_write),
       .gen_sched_write_next       (gen_sched_write_next),
       .ctl_core_w                 (ctl_core_w),
-      .ctl_core_w_next            (ctl_core_w_next),
+      .ctl_core_w_loaded          (ctl_core_w_loaded),
+      .deframer_core_frame_start  (deframer_core_frame_start),
+      .align_core_in_frame        (align_core_in_frame),
       .sched_core_flush_early     (sched_core_flush_early),
       .sched_upd_forming_early    (sched_upd_forming_early),
       .sched_upd_slot             (sched_upd_slot),
       .sched_upd_issue_valid_early(sched_upd_issue_valid_early),
       .sched_upd_issue_index_early(sched_upd_issue_index_early),
       .sched_upd_retire           (sched_upd_retire),
-      .sched_upd_retire_early     (sched_upd_retire_early),
+      .sched_upd_clear_early      (sched_upd_clear_early),
       .sched_window_close         (sched_window_close),
       .sched_window_clear_early   (sched_window_clear_early),
       .core_ctl_w_in_use          (core_ctl_w_in_use)
@@ -91,7 +95,7 @@ module acf_dec_core
       .sched_upd_issue_valid_early(sched_upd_issue_valid_early),
       .sched_upd_issue_index_early(sched_upd_issue_index_early),
       .sched_upd_retire           (sched_upd_retire),
-      .sched_upd_retire_early     (sched_upd_retire_early),
+      .sched_upd_clear_early      (sched_upd_clear_early),
       .window_upd_fm_state        (window_upd_fm_state),
       .upd_window_fm_port         (upd_window_fm_port),
       .window_upd_cs_free         (window_upd_cs_free),

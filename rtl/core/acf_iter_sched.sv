@@ -14,14 +14,16 @@ module acf_iter_sched
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           gen_sched_write_next,
     input  logic         [        W_W-1:0] ctl_core_w,
-    input  logic         [        W_W-1:0] ctl_core_w_next,
+    input  logic         [        W_W-1:0] ctl_core_w_loaded,
+    input  logic                           deframer_core_frame_start,
+    input  logic                           align_core_in_frame,
     output logic                           sched_core_flush_early,
     output logic         [  SET_SEL_W-1:0] sched_upd_forming_early,
     output slot_state_t                    sched_upd_slot,
     output logic                           sched_upd_issue_valid_early,
     output logic         [ISSUE_IDX_W-1:0] sched_upd_issue_index_early,
     output set_event_t                     sched_upd_retire,
-    output set_event_t                     sched_upd_retire_early,
+    output logic         [   SET_MEMS-1:0] sched_upd_clear_early,
     output close_event_t                   sched_window_close,
     output set_event_t                     sched_window_clear_early,
     output logic         [        W_W-1:0] core_ctl_w_in_use
@@ -92,6 +94,7 @@ module acf_iter_sched
   set_sel_t slot_offset_q;
 
   logic start;
+  logic write_next;
   logic running_next;
   set_sel_t forming_next;
   phase_t phase_ahead;
@@ -108,6 +111,7 @@ module acf_iter_sched
   set_sel_t epoch_set_ahead;
   window_t window_ahead;
   logic epoch_start_ahead;
+  window_t w_next;
   window_t window_new_ahead;
   set_sel_t oldest_new_ahead;
   slot_state_t slot_first_ahead;
@@ -120,15 +124,18 @@ module acf_iter_sched
   phase_t retire_offset;
   logic retire_next;
   set_event_t retire_event_next;
+  set_event_t retire_event_early;
   close_event_t close_event_next;
   set_event_t clear_event_next;
 
   // Start on pair 0 of a generator write
   assign start = ~running_q & ~rx_srst & gen_upd_write.valid & (gen_upd_write.pair == '0);
 
-  // Decide the flush a cycle ahead from the next RX_SRST, write valid and running state
+  // Decide the flush a cycle ahead from the next RX_SRST, write valid and running state. The
+  // generator drops the write that follows a cycle of RX_SRST, so the mask is applied here.
+  assign write_next = gen_sched_write_next & ~rx_srst;
   assign running_next = ~flush_q & (start | running_q);
-  assign sched_core_flush_early = rx_srst_next | (running_next & ~gen_sched_write_next);
+  assign sched_core_flush_early = rx_srst_next | (running_next & ~write_next);
 
   // Reset to no flush, because RX_SRST is still low in the first cycle after the release
   always_ff @(posedge clk or negedge rst_n) begin
@@ -253,9 +260,13 @@ module acf_iter_sched
 
   assign epoch_start_ahead = running_next & (phase_ahead == '0);
 
+  // Take the W of the next cycle by the load rule of the receive shadow
+  assign w_next = (deframer_core_frame_start | ~align_core_in_frame | rx_srst) ?
+      ctl_core_w_loaded : ctl_core_w;
+
   // Form slot 0 a cycle ahead, from the epoch state and the W of the next cycle
   always_comb begin
-    window_new_ahead = window_adopted(ctl_core_w_next, window_ahead);
+    window_new_ahead = window_adopted(w_next, window_ahead);
     oldest_new_ahead = set_sub(epoch_set_ahead, set_sel_t'(window_new_ahead - 1'b1));
 
     slot_first_ahead = '0;
@@ -371,8 +382,16 @@ module acf_iter_sched
 
   // Give the retire and clear events a cycle ahead, for the set memories and the flip-map banks
   // to register next to their loads
-  assign sched_upd_retire_early = (flush_q || !running_q) ? '0 : retire_event_next;
+  assign retire_event_early = (flush_q || !running_q) ? '0 : retire_event_next;
   assign sched_window_clear_early = (flush_q || !running_q) ? '0 : clear_event_next;
+
+  // Clear each set memory a cycle after a flush or its retire event
+  always_comb begin
+    for (int mem = 0; mem < SET_MEMS; mem++) begin
+      sched_upd_clear_early[mem] = sched_core_flush_early
+          | (retire_event_early.valid && retire_event_early.index == set_sel_t'(mem));
+    end
+  end
 
   assign core_ctl_w_in_use = window_q;
 
