@@ -21,6 +21,7 @@ its full size.
 | `acf_accept_stage_two` | second request stage, 2 lanes of 3 flips, 4 syndrome queues and 10 flip-map banks with 2 ports each | the second stage holds the ranks and port groups that follow from the checker's placement (`stage_two_ok`, `stage_two_syn_ok`, `stage_two_fm_ok`) |
 | `acf_accept` | acceptance cycle, 2 lanes of 3 flips, 4 syndrome queues of depth 4 and 10 flip-map banks of depth 2, with 2 ports each | a flip is accepted only if it is eligible. Every accepted flip has exactly one entry in its syndrome queue, with the word of its codeword and the sum of its group's crossing terms, and a deferred flip has none. Every entry offered belongs to an accepted group, no queue is offered more entries than it has room for once its head has left, and a lane is flagged deferred exactly when one of its flips is |
 | `acf_accept_masks` | as `acf_accept` | every accepted flip sets exactly one mask bit, at its own position, in one port of its flip-map bank at the address of its block, and a deferred flip sets none. Every mask bit offered belongs to an accepted flip |
+| `acf_ctl_srst` | monitor and control, whole | `ctl_rx_srst_next` equals the next value of CTRL.RX_SRST in every cycle, in reset too |
 
 The GCC proofs follow one byte that the solver chooses freely (the
 `track_pick` input): the checker records it when it is written, counts the
@@ -35,6 +36,34 @@ harnesses therefore drive the value of the next cycle freely
 The acceptance pipeline registers a copy of its own for the acceptance cycle.
 A flush or a clear can fall in any cycle except the first after reset, in
 which the unit is still empty.
+
+## RX_SRST of the next cycle
+
+The register file drives `rx_srst_next` from a flop that predicts the next
+value of CTRL.RX_SRST from the APB setup phase, so the prediction holds only
+for a master that keeps to APB4. The `acf_ctl_srst` harness holds the whole
+`acf_ctl`, so the reset stage, the `apb_ready_q` flop that drives `pready`
+and the reset of the prediction flop are those of the product. Every input is
+free, and the harness assumes the APB4 transfer rules:
+
+- `penable` is high only with `psel`.
+- A setup phase is followed by an access phase with the same `paddr`,
+  `pwrite`, `pwdata` and `pstrb`, and an access phase with `pready` low
+  continues with them.
+- `penable` rises only after a setup phase, so it is low after a completing
+  access phase.
+
+The reset input is low in the first cycle and free after it, so it can fall
+and release in any cycle. A transfer can then wait through the reset and
+complete in the first cycle with `pready` high. The prediction flop must
+capture that write in the cycle before, while the registers are still in
+reset, which is why it is reset with `pready` (fault F13). The harness
+compares the port with `u_regs.ctrl_next.rx_srst` in every cycle, reset
+included (`srst_next_ok`). It holds this immediate assertion itself, because
+the concurrent form is `a_rx_srst_next_predicted` of `acf_ctl_chk`, which runs
+in simulation. The status and counter inputs do not reach the property and
+fall out of the model. PDR closes the proof in under a second, and
+k-induction also closes it at depth 2.
 
 ## Acceptance at a small size
 
@@ -157,11 +186,15 @@ planted fault.
 | F8 | `acf_accept` | the syndrome room is counted one entry too large | room_ok |
 | F9 | `acf_accept_stage_one` | a flip that is not eligible joins the group at its position | stage_one_ok |
 | F10 | `acf_accept_stage_two` | the syndrome rank counts the groups behind as well | stage_two_ok |
+| F11 | `acf_ctl_srst` | a CTRL write that waits in its access phase through the reset is not predicted | srst_next_ok |
+| F12 | `acf_ctl_srst` | the prediction takes the write data without the byte strobes | srst_next_ok |
+| F13 | `acf_ctl_srst` | the prediction flop is reset with the registers instead of with `pready` | srst_next_ok |
 
 F1 and F4 were also applied to scratch copies in a short Verilator run with
 random traffic at the full sizes of 512 and 256 bytes, where the bound
 checkers failed on `a_drop` and `a_order`. That run is not part of
 `make formal`.
 
-`make formal` took 204 s with its nine proofs on the shared 8-core machine at
-a load average of about 20.
+`make formal` took 105 s with its ten proofs on the shared 8-core machine at
+a load average of 10 to 14, and `make formal-faults` took 136 s for its 20
+faults.
