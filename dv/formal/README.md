@@ -43,8 +43,9 @@ The register file drives `rx_srst_next` from a flop that predicts the next
 value of CTRL.RX_SRST from the APB setup phase, so the prediction holds only
 for a master that keeps to APB4. The `acf_ctl_srst` harness holds the whole
 `acf_ctl`, so the reset stage, the `apb_ready_q` flop that drives `pready`
-and the reset of the prediction flop are those of the product. Every input is
-free, and the harness assumes the APB4 transfer rules:
+and the reset of the prediction flop are those of the product. It connects
+only the APB port and `ctl_rx_srst_next`, so every other input is free, and it
+assumes the APB4 transfer rules:
 
 - `penable` is high only with `psel`.
 - A setup phase is followed by an access phase with the same `paddr`,
@@ -195,6 +196,6 @@ random traffic at the full sizes of 512 and 256 bytes, where the bound
 checkers failed on `a_drop` and `a_order`. That run is not part of
 `make formal`.
 
-`make formal` took 105 s with its ten proofs on the shared 8-core machine at
-a load average of 10 to 14, and `make formal-faults` took 136 s for its 20
+`make formal` took 120 s with its ten proofs on the shared 8-core machine at
+a load average of about 10, and `make formal-faults` took 149 s for its 20
 faults.
