@@ -934,8 +934,8 @@ reset stage, so that a CTRL write that waits through the reset and completes
 in R flushes from R + 1. The syndrome generator gives
 ``gen_sched_write_next`` straight from its write register, and the scheduler
 forms ``sched_core_flush_early`` from ``rx_srst_next``, that write register
-masked by ``rx_srst`` of the same cycle, and the next value of its own running
-flag. Every unit that uses the flush keeps a flop of it (``flush_q``) that
+and the next value of its own running flag, which is clear in every cycle
+of ``rx_srst``. Every unit that uses the flush keeps a flop of it (``flush_q``) that
 loads ``sched_core_flush_early`` directly: the scheduler, the update path, the
 lane read mux, both request stages, each of the 128 syndrome queues, the
 generator buffers, the write routing, the retire scanner, the output

@@ -94,7 +94,6 @@ module acf_iter_sched
   set_sel_t slot_offset_q;
 
   logic start;
-  logic write_next;
   logic running_next;
   set_sel_t forming_next;
   phase_t phase_ahead;
@@ -132,10 +131,10 @@ module acf_iter_sched
   assign start = ~running_q & ~rx_srst & gen_upd_write.valid & (gen_upd_write.pair == '0);
 
   // Decide the flush a cycle ahead from the next RX_SRST, write valid and running state. The
-  // generator drops the write that follows a cycle of RX_SRST, so the mask is applied here.
-  assign write_next = gen_sched_write_next & ~rx_srst;
+  // generator's write register needs no RX_SRST mask here, because the flush flop is set in
+  // every cycle of RX_SRST and so clears the running flag of the next cycle.
   assign running_next = ~flush_q & (start | running_q);
-  assign sched_core_flush_early = rx_srst_next | (running_next & ~write_next);
+  assign sched_core_flush_early = rx_srst_next | (running_next & ~gen_sched_write_next);
 
   // Reset to no flush, because RX_SRST is still low in the first cycle after the release
   always_ff @(posedge clk or negedge rst_n) begin
