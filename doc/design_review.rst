@@ -462,7 +462,7 @@ were faults of the text and of the port budgets.
      - ``tb_dec_core`` holds the in-frame input low, so the core tests never select the shadow's held W or its load at a frame start, and a scheduler that ignored the frame start would pass them.
      - Verification gap
      - The text says so. At the top level the control unit's shadow is the reference of the scheduler's next W.
-     - Top-level tests with the scheduler checker, and a planted fault that ignores the frame start (below)
+     - Top-level tests with the scheduler checker. A deliberate test bug applied to a copy, a scheduler that leaves the frame start out of its load rule, fails ``rx_w_change_6_2`` and ``rx_bound_w`` on the checker's next-W assertion and passes ``dec_core_w_at_start`` and ``dec_core_wseq_6-2``
    * - RF-6
      - A master reset after the setup phase of a CTRL write that sets RX_SRST flushes the decoder for one cycle with CTRL unchanged, and the text gave no outcome.
      - Frames lost on a protocol fault
