@@ -176,7 +176,7 @@ endif
 .SECONDARY: $(SYN_NETLISTS)
 .DELETE_ON_ERROR:
 
-.PHONY: all lint format test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-report pnr-count clean
+.PHONY: all lint format test coverage cover-points durations regress elab formal formal-open formal-faults vectors mutants mutant-equiv unit-synth synth synth-flat gls pnr pnr-retime pnr-report pnr-count clean
 
 all: lint elab test
 
@@ -356,6 +356,17 @@ pnr-%:
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@mv $(PNR_DIR)/$*/rtl_commit.run $(PNR_DIR)/$*/rtl_commit.txt
 	@echo "pnr: $* done"
+
+# Time a routed unit again in a copy of its folder, with the constraints of
+# now and PNR_INPUT_MAX if given, and read its reports
+pnr-retime:
+	@rm -rf $(PNR_DIR)_retime/$(UNIT) && mkdir -p $(PNR_DIR)_retime
+	cp -r $(PNR_DIR)/$(UNIT) $(PNR_DIR)_retime/$(UNIT)
+	TMPDIR=/tmp $(PNR_FLOW) UNIT=$(UNIT) UNIT_PARAMS="$(PNR_PARAMS_$(UNIT))" \
+	  $(if $(PNR_INPUT_MAX),ACF_INPUT_MAX=$(PNR_INPUT_MAX)) \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)_retime/$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/pnr/retime.tcl run \
+	  > $(PNR_DIR)_retime/$(UNIT)/retime.log 2>&1 || { tail -20 $(PNR_DIR)_retime/$(UNIT)/retime.log; exit 1; }
+	dv/scripts/pnr_report.py $(PNR_DIR)_retime/$(UNIT)
 
 # Read the layout reports of every unit that make pnr ran
 pnr-report:
