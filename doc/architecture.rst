@@ -171,10 +171,12 @@ Timing between units
 
 Every unit is laid out on its own, with 600 ps of each cycle outside the unit
 at every port (sign-off report, section Layout). The budgets add up to one
-cycle only where gates lie in one unit at most along a path between units, so
-every signal between units leaves a register of the unit it comes from or
-enters a register of the unit it goes to, with no gate between. Signals decided
-a cycle ahead carry the suffix ``_early``. The unit that forms them can use
+cycle only where gates lie in one unit at most along a path between units,
+that is, where a signal between units leaves a register of the unit it comes
+from or enters a register of the unit it goes to, with no gate between. The
+flush, the W of the next cycle and the set-memory clears of the decoding core
+are built that way. Signals decided a cycle ahead carry the suffix
+``_early``. The unit that forms them can use
 the cycle up to its last 600 ps, and every load registers them at once, so the
 layouts give these inputs 2,400 ps of input delay. The registers that feed the
 scheduler's gates from other units must leave within the first 600 ps, which
@@ -183,7 +185,10 @@ the layouts check with 2,400 ps of output delay: ``rx_srst_next``,
 register, the deframer's frame start register, and the syndrome generator's
 write register and write. The APB read path runs through the gates of the
 control unit from the APB inputs to ``prdata`` and ``pslverr``, so the
-interface specification gives budgets for the block's ports.
+interface specification gives budgets for the block's ports. Other signals
+between laid-out units still have gates on both sides, mostly between
+submodules that are laid out apart only because their parent is too large for
+one layout. The README lists them among the known issues.
 
 Receive decoding core
 =====================

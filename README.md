@@ -112,7 +112,7 @@ figures of the model.
 
 | Issue | Reason |
 |---|---|
-| Two signals decided a cycle ahead cross units through gates | The early flush reaches about 230 flop D pins through gates, and `ctl_core_w_next` runs from the deframer and aligner flops through the W shadow's load select to the scheduler's slot register, as `rx_srst_next` does. `sched_upd_slot` now leaves the scheduler from a register (`dec_core_w_at_start`). Yosys can merge the window memory's two registered flush copies. The flat timing of commit 9003b01 met with 174 ps on a path that runs through neither |
+| Signals between laid-out units with gates on both sides | The flush, the W of the next cycle and the set-memory clears of the decoding core leave registers of their source units, and the layouts time the ends of these paths with 2,400 ps budgets. A structural reading of the generic netlist, made outside the repository, found 21 further groups of signals between laid-out units with gates on both sides or in glue between them. Among them are the flip-map banks' forward outputs into the flip map's read side (about 47 gate levels), the acceptance cycle, whose outputs pass through from its inputs, into the flip-map banks, syndrome queues and closing store, the set memories' read data into the lane read mux, the chain from the syndrome queues through the write routing and the generator buffers into the set memories, the block table, delay line and flip map into the output merge, the output sequencer's read into the flip map, the transmit gearbox's head start into the slot selection, the looped slot stream into the receive client adapter, and the row counts of the encoder and generator into their parity banks. The unit layouts do not bound these paths, and `make synth-flat` times them only before placement. Most of them run between submodules that are laid out apart only because their parent is over 40,000 cells |
 | `make pnr` has not laid out every unit | Twenty-three units and submodules are done, the lane (acf_dec_lane at TAG_W 6) and the transmit framer among them. The detailed routers of acf_set_mem (15.0 GB), acf_close_store (15.4 GB), acf_out_merge (23.9 GB), acf_client_rx (20.0 GB) and acf_retire_scan (10.1 GB) were ended by the kernel's out-of-memory killer with another router beside them, each on its one run on the present RTL. acf_gen_buffer reached detailed routing twice (out of memory at 80% of the first iteration, then stopped at 50% so that the CI run had the machine alone). acf_delay_line did not get through placement in two runs: the power grid could not repair the channels that the macro placer left between its 40 macros, and with the macros stacked by script 97 cells could not be placed. acf_tx_gearbox and acf_slot_select reached detailed routing and were stopped. acf_rx_deframer and the aligner, line stage, set write and acceptance cycle at reduced size were not reached in the order of size. The large routers need the machine alone. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
 | `make gls` has not run every large unit at gate level | The set memories, encoder, aligner, syndrome generator and the three acceptance stages have not been swapped into `tb_top`. The set-memory library build reached about 12.6 GB and was stopped, and the others were not started. Icarus did not finish loading the set-memory, encoder or syndrome-generator netlists for the X check. Verilator's `--hierarchical` refuses the testbench's delays with `--timing`, so `make gls` compiles each repeated netlist into a library of its own (`GLS_HIER`). Checkers that read a swapped unit's internal signals are left out of that run. A planted netlist fault (the D input of one window-close flop of acf_iter_sched inverted, `dv/tests/cases/gls_fault_iter_sched.sed`) fails `rx_clean_w2` in `make gls`, and the large-unit runs predate the size parameters and `acf_fm_read`. At full size the set memory, set write and closing store elaborate to the same netlists as before, and the split flip map was shown equivalent by a Yosys equivalence check outside the repository |
