@@ -863,7 +863,14 @@ unit into the table below and fails on a missing or unparsed report.
 
 The clock is 3.0 ns. Every input has a maximum delay of 600 ps and a minimum
 of 20 ps, and every output a maximum of 600 ps and a minimum of 0 ps, which
-leaves 20% of the period to the neighbouring unit on each side. ``rst_n`` is
+leaves 20% of the period to the neighbouring unit on each side. Two kinds of
+port differ, because they are ends of paths whose gates lie in the unit at the
+other end (architecture document, section Timing between units). Inputs named
+``*_early`` are registered at once and have a maximum delay of 2,400 ps, and
+the registered outputs ``ctl_rx_srst``, ``ctl_rx_srst_next``, ``ctl_core_w``,
+``ctl_core_w_loaded``, ``align_ctl_in_frame``, ``deframer_ctl_frame_start``,
+``gen_sched_write_next`` and ``gen_upd_write`` have a maximum output delay of
+2,400 ps. ``rst_n`` is
 timed like the other inputs, because it leaves a reset stage on ``clk``. The
 port delays are counted from the clock at one flop of the unit
 (``-reference_pin``), because every input leaves a flop of a neighbouring unit
@@ -877,15 +884,46 @@ and setup and hold slack are not negative at both corners. Cells include the
 tap, tie and buffer cells that the flow adds, but not the fill cells. Slack is
 in ps.
 
-Every row was run with the present constraint file. The RTL commit column gives
-the last commit of ``rtl/`` that the layout was run on, which ``make pnr`` writes
-into the unit's folder when the flow finishes. The units run on 08a46a6 and
-f1472ea had not changed up to 9003b01. After 9003b01, acf_col_acc_bank,
-acf_fm_read, acf_scrambler, acf_align_fsm, acf_chan_track and acf_iter_sched
-changed only in register names, comments and unused package definitions, and
-acf_accept_fm_mux, acf_accept_fm_port and acf_accept_syn_mux took a size
-parameter whose full-size default gives the same Yosys netlist as before. Their
-layouts were not run again. acf_chan_fifo is a submodule of the transmit slot
+The RTL commit column gives the last commit of ``rtl/`` that the layout was
+run on, which ``make pnr`` writes into the unit's folder when the flow
+finishes. Every row was compared with the RTL of commit 1941087. The files
+that slang elaborates for the unit (its modules and the packages they import)
+were compared with ``git diff`` between the row's commit and 1941087, and where
+a file had changed, the unit's elaborations at both commits, with the row's
+parameters, were proved equal by a Yosys miter and ABC's ``dprove``. These
+proofs were run outside the repository. No file of acf_dec_lane changed after
+c819191, and none of the rows run on d46f477 changed up to 1941087. The files
+of acf_chan_track, acf_accept_fm_port, acf_accept_fm_mux,
+acf_accept_word_mask, acf_accept_syn_mux, acf_row_xor_tree_unit, acf_fm_read,
+acf_chan_fifo, acf_col_acc_bank, acf_scrambler and acf_gcc_rx_fifo changed in
+comments, register names, package definitions that they do not use and a size
+parameter whose full-size default keeps the logic, and each unit was proved
+equal. acf_iter_sched, acf_ctl and acf_tx_framer had changed in logic since
+their earlier rows and were laid out again.
+
+The constraint file gained the budgets of the ``*_early`` inputs and the listed
+outputs after the rows of 08a46a6, 9003b01 and c819191 were run. The units of
+those rows that still stand have none of these ports, so their constraints are
+the same as now. The units that have such ports were laid out again with the
+present constraints: acf_iter_sched, acf_ctl, acf_syn_queue, acf_block_table,
+acf_out_seq, acf_align_fsm, acf_lane_read_mux, acf_fm_bank, acf_accept_group
+and acf_accept_rank. acf_tx_framer was laid out with the constraint file as it
+was before these budgets, which gives it the same constraints, and ``make
+pnr-retime`` with the present file gave the same slack.
+
+``make pnr-retime UNIT=...`` times a routed unit again with the present
+constraints, and with ``PNR_INPUT_MAX`` as the input budget when it is given.
+With the input budget raised past the measured slack of the port paths, from
+600 ps to 2,000 ps for acf_iter_sched (worst input path 1,189 ps at WC, through
+the scheduler to ``sched_upd_issue_valid_early``) and to 1,800 ps for acf_ctl
+(970 ps at WC, from the APB inputs to ``prdata``), the timing failed by 211 ps
+and 230 ps at WC, and ``pnr_report.py`` reported both units as misses. This
+shows that the layouts bound the paths from the block's APB ports and through
+the scheduler with the stated budgets. Paths with gates in more than one unit
+are not bounded by the unit layouts, and the known issues of the README list
+them.
+
+acf_chan_fifo is a submodule of the transmit slot
 selection, acf_chan_track and acf_gcc_rx_fifo of the receive deframer, and
 acf_align_fsm of the frame aligner. The encoder's and generator's row trees
 (acf_stc_row_rem and acf_syn_row) were also routed clean on 08a46a6, before
@@ -920,15 +958,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_iter_sched
      - full
-     - f1472ea
-     - 888
-     - 93
+     - 1941087
+     - 1,012
+     - 104
      - 0
-     - 1,212
-     - 18
-     - 1,527
-     - 18
-     - 793 / 0
+     - 1,189
+     - 24
+     - 1,523
+     - 17
+     - 914 / 0
      - 0
    * - acf_accept_fm_port
      - full
@@ -944,15 +982,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_out_seq
      - full
-     - f1472ea
-     - 1,004
+     - d46f477
+     - 1,005
      - 101
      - 0
-     - 1,258
-     - 8
-     - 1,553
+     - 551
+     - 9
+     - 576
      - 14
-     - 943 / 0
+     - 944 / 0
      - 0
    * - acf_accept_fm_mux
      - full
@@ -968,38 +1006,38 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_syn_queue
      - full
-     - f1472ea
+     - d46f477
      - 1,083
      - 147
      - 0
-     - 1,850
-     - 4
-     - 2,131
-     - 11
+     - 539
+     - 5
+     - 570
+     - 10
      - 1,015 / 0
      - 0
    * - acf_block_table
      - full
-     - f1472ea
+     - d46f477
      - 1,176
      - 132
      - 0
-     - 1,283
+     - 539
      - 6
-     - 1,576
+     - 571
      - 12
-     - 1,066 / 0
+     - 1,067 / 0
      - 0
    * - acf_align_fsm
      - full
-     - 08a46a6
-     - 1,192
+     - d46f477
+     - 1,191
      - 128
      - 0
-     - 1,533
-     - 16
-     - 1,997
-     - 18
+     - 463
+     - 22
+     - 539
+     - 21
      - 1,222 / 0
      - 0
    * - acf_accept_word_mask
@@ -1028,15 +1066,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_ctl
      - full
-     - f1472ea
-     - 7,373
-     - 888
+     - 1941087
+     - 7,668
+     - 924
      - 0
-     - 1,009
-     - 16
-     - 1,416
+     - 392
+     - 17
+     - 507
      - 15
-     - 7,059 / 0
+     - 7,345 / 0
      - 0
    * - acf_row_xor_tree_unit
      - full
@@ -1064,15 +1102,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_lane_read_mux
      - full
-     - 9003b01
-     - 11,459
-     - 1,162
+     - 1941087
+     - 11,226
+     - 1,143
      - 0
-     - 1,506
-     - 11
-     - 1,914
-     - 10
-     - 13,665 / 0
+     - 516
+     - 30
+     - 556
+     - 18
+     - 13,433 / 0
      - 0
    * - acf_chan_fifo
      - full
@@ -1100,15 +1138,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_fm_bank
      - full
-     - 9003b01
-     - 16,256
-     - 2,005
+     - 1941087
+     - 16,259
+     - 2,008
      - 1
-     - 872
+     - 518
      - 10
-     - 1,354
-     - 13
-     - 15,705 / 0
+     - 560
+     - 12
+     - 15,702 / 0
      - 0
    * - acf_scrambler
      - WORDS 2
@@ -1173,15 +1211,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_tx_framer
      - full
-     - c819191
-     - 36,339
-     - 5,832
+     - d46f477
+     - 34,936
+     - 5,753
      - 0
-     - 1,116
-     - 17
-     - 1,710
-     - 19
-     - 35,479 / 0
+     - 1,137
+     - 5
+     - 1,651
+     - 9
+     - 34,098 / 0
      - 0
 
 Units whose pins need more die edge than their cells give are placed at a lower

@@ -105,7 +105,7 @@ figures of the model.
 |---|---|---|
 | Every unit mapped for ASAP7 with its RAM macros | `make synth-flat` | every unit mapped on the present RTL; cells, flops and the worst slack of each unit's endpoints in the flat timing are in `doc/signoff.rst`, section Synthesis |
 | Whole block timed at 3.0 ns, slow corner, before placement | `make synth-flat` | met on the RTL of commit 9003b01 with 174 ps of worst slack and no negative slack over 5,740,720 cells, 524,318 flops and 120 macros. The ten worst register groups: the ranking stage's `rank_accept_cs_q2` (174 ps), the flip-map banks' `older_mask_q` (298), `older_addr_q` (314), `occupancy_q` (396), `newest_mask_q` (433) and `newest_addr_q` (444), the closing store's `entry_q` (488), the ranking stage's `rank_accept_flip_q2` (500), the update path's `core_ctl_deferred` (566) and the syndrome queues' `entry_q` (605). Asynchronous reset pins untimed before placement |
-| Place and route per unit, WC and BC | `make pnr` | 23 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, all with the present constraints, among them acf_lane_read_mux, acf_fm_bank, acf_scrambler (WORDS 2), the flip map's read side acf_fm_read (SEG_W 16), the encoder's parity bank acf_col_acc_bank (COLUMNS 34), the generator's row tree, the decoder lane, the transmit framer and the acceptance group and ranking stages at 2 lanes. The others are listed below |
+| Place and route per unit, WC and BC | `make pnr` | 23 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, each on the RTL of commit 1941087 or on earlier RTL whose logic for that unit was proved equal to it, and each with the present constraints or ones that are the same for it, among them acf_lane_read_mux, acf_fm_bank, acf_scrambler (WORDS 2), the flip map's read side acf_fm_read (SEG_W 16), the encoder's parity bank acf_col_acc_bank (COLUMNS 34), the generator's row tree, the decoder lane, the transmit framer and the acceptance group and ranking stages at 2 lanes. The others are listed below |
 | Gate level | `make gls` | on the netlists of the flat run (RTL commit f1472ea), `rx_clean_w2` (seed 21) passed in `tb_top` with each of the lane (16 instances), flip-map bank (80), flip map, closing store and output merge netlists swapped in alone, 240 checks passed and 5,268 client word cycles checked each time. The X check from reset passed in Icarus for the lane, the first request stage, the closing store, the output merge and the aligner. The 13 small units' rows predate the registered flush and the enables |
 
 ## Known issues
