@@ -1175,15 +1175,15 @@ they were folded into acf_row_xor_tree, so they have no row.
 
    * - acf_accept_group
      - LANE_COUNT 2
-     - c819191
-     - 15,534
+     - 1941087
+     - 15,536
      - 1,796
      - 0
-     - 1,344
+     - 541
      - 8
-     - 1,893
-     - 11
-     - 14,981 / 0
+     - 570
+     - 10
+     - 14,983 / 0
      - 0
    * - acf_accept_rank
      - LANE_COUNT 2 and QUEUES 16
