@@ -13,6 +13,7 @@ package acf_tb_top_tests_pkg;
   import acf_tb_gcl_pkg::*;
   import acf_tb_mon_pkg::*;
   import acf_tb_reset_pkg::*;
+  import acf_tb_srst_pkg::*;
   import acf_tb_sweep_pkg::*;
 
   // Keep the tests in a class, because Verilator inlines module tasks into one
@@ -39,6 +40,7 @@ package acf_tb_top_tests_pkg;
 `include "tb_top_mon_tests.svh"
 `include "tb_top_corner_tests.svh"
 `include "tb_top_reset_tests.svh"
+`include "tb_top_srst_tests.svh"
 `include "tb_top_bound_tests.svh"
 `include "tb_top_sweep_tests.svh"
 `include "tb_top_pre_fec_tests.svh"

@@ -41,6 +41,7 @@ dv/tb/top/acf_tb_top_pkg.sv
 dv/tb/top/acf_tb_gcl_pkg.sv
 dv/tb/top/acf_tb_mon_pkg.sv
 dv/tb/top/acf_tb_reset_pkg.sv
+dv/tb/top/acf_tb_srst_pkg.sv
 dv/tb/top/acf_tb_sweep_pkg.sv
 dv/tb/top/acf_tb_top_tests_pkg.sv
 dv/tb/top/tb_top.sv

@@ -384,6 +384,10 @@
     join_none
     case (name)
       "rs_rst_n", "rs_tx_srst", "rs_rx_srst", "rs_random", "rs_frame_head": test_reset(name);
-      default: $fatal(1, "tb_top: unknown test %s", name);
+      default: begin
+        bit found;
+        run_soft_test(name, found);
+        if (!found) $fatal(1, "tb_top: unknown test %s", name);
+      end
     endcase
   endtask
