@@ -30,7 +30,7 @@ regress``.
    * - Receive output
      - Deframer (descrambler, overhead, channelization rules, loss of multiframe, 512-byte GCC FIFO) and client adapter, both for one or two row pairs a cycle, with directed tests of their own. End to end through the line, the aligner and the decoder, client words, tdest, tuser, GCC bytes and the counters match the model for W = 2 to 6, every channelization, error ratios up to 2e-3, row bursts of 16, 96 and 640 bits and changes of W, loss of frame and re-lock, GCC overflow with GCC_DROP, and the first delivered frame after each lock (``rx_clean_*``, ``rx_ratio_*``, ``rx_burst_*``, ``rx_w_change_*``, ``rx_relock_*``, ``rx_gcc_e2e``, ``rx_first_frame``). A marker across the word boundary at offset 1,279 and marker errors while locked are decoded end to end (``cn_marker_1279``, ``cn_marker_errors``). Writes of the receive shadow registers around the frame boundary, the frames a PRE_FEC run counts and the frame from which a new FEC_BYPASS applies to the output and to MODE_MISMATCH are checked frame by frame (``rx_bound_*``). W written in every cycle from four before to two after the receive frame boundary, around the epoch start and at boundaries two cycles before and after an epoch start is checked for the epoch that adopts it, in the model and in STATUS.W_IN_USE, with every output block start checked against the output timing rule (``rx_bound_w``). CLIENT_LOOPBACK switched on and off at the same offsets is checked on ``m_client`` in every cycle (``rx_bound_loopback``). A PRE_FEC run cut by loss of frame or RX_SRST in the output pause after its 64th frame is dropped, as specified (``rx_pre_fec_cut_lof``, ``rx_pre_fec_cut_srst``). PRE_FEC is read in the cycle before the boundary that publishes a run, in that cycle, in the cycle after it and two cycles after it, and every read is compared with a model of the B(f) + 1 rule that drops a run cut by loss of frame or RX_SRST in or before its boundary (``rx_pre_fec_latency``). RX_SRST written in the boundary cycle keeps the run, and written in the cycle before, which makes the boundary the first cycle of the reset, drops it (``rx_pre_fec_srst_edge``). PRBS_CHK_EN switched on and off while the receive path is held in RX_SRST or hunts out of frame counts exactly the words from two cycles after each write (``rx_bound_held``). Every delivered word is timed by the start of its own block on the line, including words of bypassed frames whose counter is out of sequence and words whose counter names a frame of a later epoch after a TX_SRST that leaves epochs shorter than W frames, and loss of multiframe is checked at the receive boundary (``rx_short_epochs``)
    * - Line side and resets
-     - PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (``ln_err_*``, ``ln_prbs_burst``), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (``gl_*``). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset, and the PRBS generator and the error insertion restarting at word 0 of frame 0 after each TX_SRST (``ln_*_srst``, ``ln_rst_n*``, ``rs_*``, ``tx_srst_line``, ``tx_srst_prbs``). Both soft resets set and cleared by one CTRL write, and ``rst_n`` asserted while both are set, restart both paths at the cycles of the resets table (``ln_srst_both``)
+     - PRBS31 and error insertion by ratio and by burst through line loopback with PRE_FEC, CORR_ONES and CORR_ZEROS against the model (``ln_err_*``, ``ln_prbs_burst``), line and client loopback switched on and off with traffic on the other side, GCC at 256 bytes a frame in both directions with m_gcc backpressure and drops, and BDI and BEI read back from a far end (``gl_*``). rst_n, TX_SRST and RX_SRST alone, in mid-traffic with errors and a mode change under way, from random initial state, with every port watched in every cycle and an access on every port in the first cycle allowed after the reset, and the PRBS generator and the error insertion restarting at word 0 of frame 0 after each TX_SRST (``ln_*_srst``, ``ln_rst_n*``, ``rs_*``, ``tx_srst_line``, ``tx_srst_prbs``). Both soft resets set and cleared by one CTRL write, and ``rst_n`` asserted while both are set, restart both paths at the cycles of the resets table (``ln_srst_both``). RX_SRST is set by CTRL writes that complete in a cycle c with D(f, 319) of an output frame in c - 1, c, c + 1 or c + 2, and cleared again, with APB accesses from back to back to three idle cycles around both writes and a read or write set up in the cycle after each release. The ports, every receive counter, IRQ_STATUS and the BEI of every transmitted frame match the model (``rs_srst_frame_end``). CTRL writes without the byte of RX_SRST, and writes of other registers and of unmapped addresses that alias CTRL with its bit position set, neither reset nor flush the receive path, whether it runs or RX_SRST holds it (``rs_srst_strobe``). A CTRL write that sets RX_SRST and waits through ``rst_n``, or is set up in R - 1 or in R, holds the receive path until a later write clears it (``rs_srst_rst_n``)
    * - Monitor and control
      - APB4 registers with shadow copies, transmit mode sequencer, counters, interrupts. Checked by a control-unit testbench and at the top level, where every counter is read at random times against the model, including reads in the cycle of an increment and saturation from a deposited value, and every interrupt with its mask and write-one-to-clear (``mn_*``). Both testbenches take the register offsets and fields from ``sw/acf_regs.h``, and every top-level test compares the header with the registers first. Every read of a counter and of IRQ_STATUS, the IRQ_STATUS register and ``irq`` in every cycle are compared with a prediction from the model at the cycle that the interface specification gives for each counter and interrupt bit, with no fitted delay. GCC_DROP and its interrupt bit are checked read by read against a replay of the 512-byte FIFO (``mn_rx_gcc_drop``, ``mn_rx_counters``, ``mn_rx_irq``). ``mn_rx_counters`` reads LOF_EVENTS at the limit in the cycle of its increment and in the cycle after it, and ``mn_rx_irq`` requires IRQ_STATUS writes of other bits and IRQ_MASK writes in the cycle of an event, so that these rows of the requests that meet are each placed at least once
    * - Document

@@ -87,6 +87,7 @@ package acf_tb_srst_pkg;
     // State that the draw depends on, and fields imposed by a test, or -1
     bit rx_srst;
     bit allow_set;
+    bit allow_keep;
     bit prbs_on;
     int window;
     int chan;
@@ -118,6 +119,7 @@ package acf_tb_srst_pkg;
           kind inside {ACCESS_CTRL_MASKED, ACCESS_CTRL_KEEP, ACCESS_CTRL_READ};
       (forced_kind < 0 && kind_roll >= 40 && kind_roll < 60) ->
           kind inside {ACCESS_COUNTER_READ, ACCESS_STATUS_READ, ACCESS_REGISTER_READ};
+      (forced_kind < 0 && !allow_keep) -> kind != ACCESS_CTRL_KEEP;
       (kind == ACCESS_LINE_CFG_WRITE) -> prbs_on;
       (kind == ACCESS_RX_CFG_WRITE) -> window inside {2, 3, 6};
     }
@@ -150,6 +152,7 @@ package acf_tb_srst_pkg;
       payload = new(seed * 17 + 9);
       rx_srst = 1'b0;
       allow_set = 1'b0;
+      allow_keep = 1'b1;
       prbs_on = 1'b0;
       window = 2;
       chan = 0;

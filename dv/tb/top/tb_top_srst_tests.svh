@@ -689,7 +689,8 @@
     // Place the setup phase against the release R, three cycles after rst_n rises
     length = SOFT_BLOCK_RESET_MIN + line_random.below(SOFT_BLOCK_RESET_MAX - SOFT_BLOCK_RESET_MIN + 1);
     plan.push_back(soft_draw(1'b0, ACCESS_CTRL_SET));
-    soft_draw_some(plan, 1 + line_random.below(4), 1'b1);
+    plan.push_back(soft_draw(1'b1, ACCESS_CTRL_READ, 0));
+    soft_draw_some(plan, line_random.below(4), 1'b1);
     locks = rx_env.predictor.aligner.sync_cycles.size();
     @(posedge vif.clk);
     start = vif.cycle;
@@ -716,7 +717,8 @@
     soft_restart(mark);
 
     // Hold the path over three markers, with the window set again and accesses that change
-    // no RX_SRST
+    // no RX_SRST. No CTRL write carries RX_SRST one here, so that a lost write shows.
+    soft_access.allow_keep = 1'b0;
     env.apb.write(REG_RX_CFG, 32'(SOFT_W));
     wait_frame_zero();
     line_t0 = env.log.t0_online;
@@ -732,6 +734,7 @@
                      rx_env.predictor.aligner.sync_cycles.size() - locks));
 
     // Clear, lock and deliver
+    soft_access.allow_keep = 1'b1;
     soft_clear(vif.cycle + 20, line_random.below(4), 1 + line_random.below(4));
     wait_model_lock(locks, 8 * FRAME_WORDS);
     wait_output_frames(2, (SOFT_W + 8) * FRAME_WORDS);
