@@ -1187,15 +1187,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_accept_rank
      - LANE_COUNT 2 and QUEUES 16
-     - c819191
+     - 1941087
      - 20,891
-     - 2,751
+     - 2,750
      - 0
-     - 1,094
-     - 10
-     - 1,753
-     - 8
-     - 19,987 / 0
+     - 514
+     - 11
+     - 555
+     - 9
+     - 19,994 / 0
      - 0
    * - acf_dec_lane
      - TAG_W 6, at 25%
