@@ -126,4 +126,4 @@ figures of the model.
 | Some testbench checks are weaker than they look | After `check_ports` the receive model keeps comparing `m_client`, but a later mismatch is printed and not counted. `check_ports` does not fail on expected `m_gcc` bytes still queued at the end of a test. `acf_gcc_rx_fifo_chk` judges the FIFO against its own reset input, not the cycle of the CTRL write, so only the port checks of `rx_meet_gcc_srst` and the reset tests place RX_SRST against the FIFO. The function that decides which transmit frame a register write reaches gives frame 0 for a write completing in c' or c' + 1 after a TX_SRST, where the interface specification gives frame 1. No test writes there, because APB accesses around the release are spaced further apart |
 | The RX_SRST access scenario leaves a STATUS read and a register read under RX_SRST undrawn | `rs_srst_frame_end`, `rs_srst_strobe` and `rs_srst_rst_n` draw no STATUS read at all and no read of another register while RX_SRST is set on their seeds, so four bins of `access_cg` are empty and excluded in `dv/coverage/exclusions.txt`. The scenario's constraints allow both |
 | Line loopback is tested with the PRBS generator and error insertion in one scenario | `tx_loop_prbs_err` switches loopback on and off over both, on one seed and at 1x400G. A change of ERR_GAP or PRBS_GEN_EN during loopback, TX_SRST with the generator and loopback both on, and frame 0 of a reset that starts under loopback are not tested |
-| `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run, with 222 tests, takes 9,861 s of CPU on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
+| `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run, with 225 tests, took 10,593 s of CPU in its steps on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
