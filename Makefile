@@ -337,7 +337,9 @@ gls: $(foreach unit,$(GLS_UNITS) $(GLS_EACH_UNITS),$(SYN_DIR)/$(unit)/$(unit)_sy
 	  GLS_FAULT_FILE="$(GLS_FAULT_FILE)" JOBS=$(JOBS) dv/scripts/run_gls.sh
 
 # Place and route units with the OpenROAD flow, each in its own folder.
-# PNR_INPUT_MAX (ps) raises the input budget of the SDC for a run that must fail.
+# PNR_INPUT_MAX (ps) raises the input budget of the SDC, and PNR_LINK_SHIFT (ps)
+# takes that much from the unit at each port of syn/pnr/links.tcl, for a run
+# that must fail.
 pnr: $(addprefix pnr-,$(PNR_RUN))
 	dv/scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN))
 
@@ -352,18 +354,20 @@ pnr-%:
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  $(if $(PNR_MACROS_$*),MACRO_PLACEMENT_TCL=$(CURDIR)/$(PNR_MACROS_$*)) \
 	  $(if $(PNR_INPUT_MAX),ACF_INPUT_MAX=$(PNR_INPUT_MAX)) \
+	  $(if $(PNR_LINK_SHIFT),ACF_LINK_SHIFT=$(PNR_LINK_SHIFT)) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* finish > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@mv $(PNR_DIR)/$*/rtl_commit.run $(PNR_DIR)/$*/rtl_commit.txt
 	@echo "pnr: $* done"
 
 # Time a routed unit again in a copy of its folder, with the constraints of
-# now and PNR_INPUT_MAX if given, and read its reports
+# now and PNR_INPUT_MAX or PNR_LINK_SHIFT if given, and read its reports
 pnr-retime:
 	@rm -rf $(PNR_DIR)_retime/$(UNIT) && mkdir -p $(PNR_DIR)_retime
 	cp -r $(PNR_DIR)/$(UNIT) $(PNR_DIR)_retime/$(UNIT)
 	TMPDIR=/tmp $(PNR_FLOW) UNIT=$(UNIT) UNIT_PARAMS="$(PNR_PARAMS_$(UNIT))" \
 	  $(if $(PNR_INPUT_MAX),ACF_INPUT_MAX=$(PNR_INPUT_MAX)) \
+	  $(if $(PNR_LINK_SHIFT),ACF_LINK_SHIFT=$(PNR_LINK_SHIFT)) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)_retime/$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/pnr/retime.tcl run \
 	  > $(PNR_DIR)_retime/$(UNIT)/retime.log 2>&1 || { tail -20 $(PNR_DIR)_retime/$(UNIT)/retime.log; exit 1; }
 	dv/scripts/pnr_report.py $(PNR_DIR)_retime/$(UNIT)

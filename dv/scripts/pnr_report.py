@@ -41,6 +41,19 @@ def read_summary(path):
     return summary
 
 
+def read_links(path):
+    """Worst slack through the link ports of the unit, where its layout wrote them."""
+    if not path.is_file():
+        return []
+    links = []
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(WC|BC) (input|output) (\w+) ([0-9]+) setup (-?[0-9.]+)", line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        links.append((match[1], match[2], match[3], int(match[4]), float(match[5])))
+    return links
+
+
 def read_unit(folder):
     unit = folder.name
     logs = folder / "logs" / "asap7" / unit / "base"
@@ -66,6 +79,7 @@ def read_unit(folder):
         "drc": read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"),
     }
     row.update(read_summary(reports / "6_corner_slack.rpt"))
+    row["links"] = read_links(reports / "6_link_slack.rpt")
     return row
 
 
@@ -108,6 +122,12 @@ def main():
               f"| {slack} | {row['routed']:,} / {row['unrouted']} | {row['drc']} |")
         for miss in misses(row):
             missed.append(f"{row['unit']}: {miss}")
+
+    # List the slack of each link port, which the WC and BC setup above include
+    for row in rows:
+        for corner, direction, port, time, slack in row["links"]:
+            print(f"pnr_report: {row['unit']} {direction} {port} at {time} ps, {corner} setup slack {slack:,.0f} ps",
+                  file=sys.stderr)
 
     for miss in missed:
         print(f"pnr_report: MISS {miss}", file=sys.stderr)

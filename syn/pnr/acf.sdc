@@ -63,3 +63,22 @@ if {[llength $registered_outputs] > 0} {
   set_output_delay -clock clk -max [expr {$clock_period - $edge_budget}] {*}$reference_args \
     $registered_outputs
 }
+
+# Share the cycle along the signals between units with gates on both sides.
+# A shift, when one is given, takes that much time from the unit at each of
+# these ports, to show that a link path that does not fit fails the layout.
+source [file join [file dirname $::env(SDC_FILE)] links.tcl]
+set link_shift 0
+if {[info exists ::env(ACF_LINK_SHIFT)]} {
+  set link_shift $::env(ACF_LINK_SHIFT)
+}
+foreach entry [unit_link_ports $::env(DESIGN_NAME)] {
+  lassign $entry direction port time
+  set objects [link_port_objects $direction $port]
+  if {$direction eq "output"} {
+    set_output_delay -clock clk -max [expr {$clock_period - $time + $link_shift}] \
+      {*}$reference_args $objects
+  } else {
+    set_input_delay -clock clk -max [expr {$time + $link_shift}] {*}$reference_args $objects
+  }
+}

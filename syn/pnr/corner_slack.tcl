@@ -54,3 +54,28 @@ foreach corner $::env(CORNERS) {
 }
 close $port_report
 puts "corner_slack: wrote $port_report_path"
+
+# Write the worst setup slack through the ports of each link budget of the
+# unit, from the link table that the SDC applied
+source [file join [file dirname $::env(SDC_FILE)] links.tcl]
+set link_report_path $::env(REPORTS_DIR)/6_link_slack.rpt
+set link_report [open $link_report_path w]
+foreach entry [unit_link_ports $::env(DESIGN_NAME)] {
+  lassign $entry direction port time
+  set objects [link_port_objects $direction $port]
+  foreach corner $::env(CORNERS) {
+    if {$direction eq "output"} {
+      set ends [find_timing_paths -to $objects -path_delay max -corner $corner -sort_by_slack]
+    } else {
+      set ends [find_timing_paths -from $objects -path_delay max -corner $corner -sort_by_slack]
+    }
+    if {[llength $ends] == 0} {
+      error "corner_slack: no path through the $direction ports $port"
+    }
+    set worst [lindex $ends 0]
+    puts $link_report [format "%s %s %s %d setup %s" $corner $direction $port $time \
+      [sta::format_time [$worst slack] 1]]
+  }
+}
+close $link_report
+puts "corner_slack: wrote $link_report_path"
