@@ -47,27 +47,28 @@ set_output_delay -clock clk -min $output_min {*}$reference_args [all_outputs]
 
 # The 20% on each side holds where gates lie in one unit only along a path
 # between units. Signals decided a cycle ahead (*_early) leave the gates of the
-# unit that forms them and are registered at once, so they arrive in the last
-# 20% of the cycle. The registers that feed the scheduler's gates from other
-# units must leave within the first 20%.
+# unit that forms them by the last 20% of the cycle and are registered at
+# once, so they arrive one wire allowance later. The registers that feed the
+# scheduler's gates from other units must leave one wire allowance before the
+# end of the first 20%.
+source [file join [file dirname $::env(SDC_FILE)] links.tcl]
 set late_inputs [get_ports -quiet -filter "direction == input" *_early*]
 if {[llength $late_inputs] > 0} {
-  set_input_delay -clock clk -max [expr {$clock_period - $edge_budget}] {*}$reference_args \
-    $late_inputs
+  set_input_delay -clock clk -max [expr {$clock_period - $edge_budget + $::link_wire}] \
+    {*}$reference_args $late_inputs
 }
 set registered_outputs [get_ports -quiet -filter "direction == output" {
   ctl_rx_srst ctl_rx_srst_next ctl_core_w ctl_core_w_loaded align_ctl_in_frame
   deframer_ctl_frame_start gen_sched_write_next gen_upd_write*
 }]
 if {[llength $registered_outputs] > 0} {
-  set_output_delay -clock clk -max [expr {$clock_period - $edge_budget}] {*}$reference_args \
-    $registered_outputs
+  set_output_delay -clock clk -max [expr {$clock_period - $edge_budget + $::link_wire}] \
+    {*}$reference_args $registered_outputs
 }
 
 # Share the cycle along the signals between units with gates on both sides.
 # A shift, when one is given, takes that much time from the unit at each of
 # these ports, to show that a link path that does not fit fails the layout.
-source [file join [file dirname $::env(SDC_FILE)] links.tcl]
 set link_shift 0
 if {[info exists ::env(ACF_LINK_SHIFT)]} {
   set link_shift $::env(ACF_LINK_SHIFT)
