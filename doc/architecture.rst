@@ -170,25 +170,118 @@ Timing between units
 ====================
 
 Every unit is laid out on its own, with 600 ps of each cycle outside the unit
-at every port (sign-off report, section Layout). The budgets add up to one
-cycle only where gates lie in one unit at most along a path between units,
-that is, where a signal between units leaves a register of the unit it comes
-from or enters a register of the unit it goes to, with no gate between. The
-flush, the W of the next cycle and the set-memory clears of the decoding core
-are built that way. Signals decided a cycle ahead carry the suffix
-``_early``. The unit that forms them can use
-the cycle up to its last 600 ps, and every load registers them at once, so the
-layouts give these inputs 2,400 ps of input delay. The registers that feed the
-scheduler's gates from other units must leave within the first 600 ps, which
-the layouts check with 2,400 ps of output delay: ``rx_srst_next``,
-``rx_srst``, ``ctl_core_w``, ``ctl_core_w_loaded``, the aligner's in-frame
-register, the deframer's frame start register, and the syndrome generator's
-write register and write. The APB read path runs through the gates of the
-control unit from the APB inputs to ``prdata`` and ``pslverr``, so the
-interface specification gives budgets for the block's ports. Other signals
-between laid-out units still have gates on both sides, mostly between
-submodules that are laid out apart only because their parent is too large for
-one layout. The README lists them among the known issues.
+at every port (sign-off report, section Layout). These budgets add up to one
+cycle where gates lie in one unit at most along a path between units, that is,
+where a signal leaves a register of the unit it comes from or enters a
+register of the unit it goes to, with no gate between. Glue logic in a parent
+module is never laid out on its own, so a signal that passes the glue between
+two units must not meet a gate there. A glue register loads a unit output
+directly, and its output reaches the unit inputs directly.
+
+Signals decided a cycle ahead carry the suffix ``_early``. The unit that forms
+them can use the cycle up to its last 600 ps, and every load registers them at
+once, except where the table below gives the load a share of the cycle
+(``seq_read_early`` at the flip map's read side). The layouts give these
+inputs 2,500 ps of input delay, which leaves the 100 ps wire allowance used
+throughout this section. The registers that feed the scheduler's gates from
+other units must leave by 500 ps, which the layouts check with 2,500 ps of
+output delay on ``ctl_rx_srst``, ``ctl_rx_srst_next``, ``ctl_core_w``,
+``ctl_core_w_loaded``, ``align_ctl_in_frame``, ``deframer_ctl_frame_start``,
+``gen_sched_write_next`` and ``gen_upd_write``. The flush, the W of the next
+cycle and the set-memory clears of the decoding core are built that way. The
+APB read path runs through the gates of the control unit from the APB inputs
+to ``prdata`` and ``pslverr``, so the interface specification gives budgets
+for the block's ports. The reset of each unit leaves the last stage of the
+reset synchronizer through one AND gate, which lies in the top level, and the
+unit layouts give ``rst_n`` the 600 ps of any input.
+
+The signals below have gates on both sides, mostly because their two ends are
+submodules of one parent that is laid out in parts. Each gets a share of the
+cycle. The driving unit must settle the signal by the time given, counted
+from the clock edge at its registers, and the loading unit sees it 100 ps
+later, after the wire. A unit that passes a signal on through its own gates is
+the load of one entry and the driver of the next, so along the write routing
+the syndrome queues settle their commits by 600 ps, the write routing its bank
+busy flags by 1,150 ps, the generator buffers their bank writes by 1,850 ps
+and the write routing the set-memory writes by 2,350 ps. The layout of each
+unit times its ends of the entries with these figures, which it reads from
+``syn/pnr/links.tcl``. An entry binds only the load named in it, and a unit
+that has no layout leaves its ends of the entries untimed (sign-off report,
+section Layout).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Driver and port
+     - Load and port
+     - Settled by (ps)
+   * - ``acf_syn_queue.queue_commit``
+     - ``acf_set_write.queue_commit``
+     - 600
+   * - ``acf_close_store.window_upd_cs_free``
+     - ``acf_accept.window_upd_cs_free``
+     - 900
+   * - ``acf_fm_bank.bank_state``
+     - ``acf_accept.window_upd_fm_state``
+     - 1,000
+   * - ``acf_tx_gearbox.head_start``
+     - ``acf_slot_select.head_start``
+     - 1,000
+   * - ``acf_set_write.bank_busy``
+     - ``acf_gen_buffer.bank_busy``
+     - 1,150
+   * - ``acf_fm_bank.bank_out_forward``, ``bank_out_tag``
+     - ``acf_fm_read``, same ports
+     - 1,600
+   * - ``acf_out_seq.seq_read_early``
+     - ``acf_fm_read.read_row``, ``read_rotate``
+     - 1,800
+   * - ``acf_gen_buffer.gen_bank_write``, ``gen_bank_mem``
+     - ``acf_set_write``, same ports
+     - 1,850
+   * - ``acf_block_table.table_read_info``
+     - ``acf_out_merge.table_read_info``
+     - 1,900
+   * - ``acf_delay_line.delay_read_data``
+     - ``acf_out_merge.delay_read_data``
+     - 1,900
+   * - ``acf_set_mem.mem_read_data``
+     - ``acf_lane_read_mux.mem_read_data``
+     - 1,900
+   * - ``acf_accept.upd_window_fm_port``
+     - ``acf_fm_bank.bank_port``
+     - 2,000
+   * - ``acf_accept.accept_syn_port``
+     - ``acf_syn_queue.accept_queue_port``
+     - 2,000
+   * - ``acf_accept.upd_window_cs_port``
+     - ``acf_close_store.upd_window_cs_port``
+     - 2,000
+   * - ``acf_accept.accept_own``
+     - ``acf_set_write.accept_own``
+     - 2,000
+   * - ``acf_out_seq.seq_start``
+     - ``acf_block_table.table_start``
+     - 2,200
+   * - ``acf_slot_select.client_rx_slot``
+     - ``acf_client_rx.client_rx_slot``
+     - 2,200
+   * - ``acf_fm_read.map_ram_word``
+     - ``acf_out_merge.map_ram_word``
+     - 2,300
+   * - ``acf_slot_select.slot_data``
+     - ``acf_tx_gearbox.slot_data``
+     - 2,300
+   * - ``acf_set_write.mem_write``
+     - ``acf_set_mem.mem_write``
+     - 2,350
+
+The acceptance cycle is the tightest. Its inputs leave the ranking stage's
+registers, the syndrome queues' occupancy registers and, through the gates
+above, the flip-map banks and the closing store (``acf_close_store``), and its outputs must settle
+by 2,000 ps, so that each flip-map bank has 900 ps from ``bank_port`` to its
+registers.
 
 Receive decoding core
 =====================

@@ -1,7 +1,7 @@
 # Budgets of the signals between units with gates on both sides
 
 # Each entry gives the driving unit and its ports, the loading unit and its
-# ports, and the time after the clock edge by which the driver must settle the
+# ports (whole names, every bit of a bus), and the time after the clock edge by which the driver must settle the
 # signal (ps). The load sees it one wire allowance later. A unit that passes a
 # signal on through gates, such as the write routing between the syndrome
 # queues, the generator buffers and the set memories, is the load of one entry
@@ -12,7 +12,7 @@ set ::links {
   {acf_delay_line delay_read_data acf_out_merge delay_read_data 1900}
   {acf_fm_bank {bank_out_forward bank_out_tag} acf_fm_read {bank_out_forward bank_out_tag} 1600}
   {acf_fm_read map_ram_word acf_out_merge map_ram_word 2300}
-  {acf_out_seq seq_read_early acf_fm_read {read_valid read_row read_rotate} 1800}
+  {acf_out_seq seq_read_early acf_fm_read {read_row read_rotate} 1800}
   {acf_out_seq seq_start acf_block_table table_start 2200}
   {acf_set_mem mem_read_data acf_lane_read_mux mem_read_data 1900}
   {acf_syn_queue queue_commit acf_set_write queue_commit 600}
@@ -27,6 +27,7 @@ set ::links {
   {acf_accept accept_own acf_set_write accept_own 2000}
   {acf_tx_gearbox head_start acf_slot_select head_start 1000}
   {acf_slot_select client_rx_slot acf_client_rx client_rx_slot 2200}
+  {acf_slot_select slot_data acf_tx_gearbox slot_data 2300}
 }
 
 # List the link ports of a unit as {direction port settle} triples. A layout
@@ -50,12 +51,15 @@ proc unit_link_ports {design} {
   return $result
 }
 
-# Return the ports of one entry, and stop when the name matches none, so
-# that a renamed port cannot drop its budget
+# Return the bits of one port of an entry, and stop when the unit has no such
+# port, so that a renamed port cannot drop its budget
 proc link_port_objects {direction port} {
-  set objects [get_ports -quiet -filter "direction == $direction" ${port}*]
+  set objects [get_ports -quiet -filter "direction == $direction" $port]
   if {[llength $objects] == 0} {
-    error "links: no $direction port matches $port"
+    set objects [get_ports -quiet -filter "direction == $direction" "${port}\[*\]"]
+  }
+  if {[llength $objects] == 0} {
+    error "links: no $direction port $port"
   }
   return $objects
 }
