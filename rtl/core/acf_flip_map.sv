@@ -10,10 +10,12 @@ module acf_flip_map
     input logic map_flush_early,
     input fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0] upd_window_fm_port,
     input set_event_t sched_window_clear_early,
-    // The flip map needs only the banks and addresses of the read
+    // The flip map needs only the valid, rows and rotations of the read
     /* verilator lint_off UNUSEDSIGNAL */
     input out_read_t map_read_early,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [FM_ROWS-1:0] map_row_read,
+    input logic [FM_ROWS-1:0][FM_ADDR_W-1:0] map_row_addr,
     output fm_queue_state_t [FM_BANKS-1:0] window_upd_fm_state,
     output logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0] map_tag_q1,
     output logic [PAIR_SLOTS-1:0][FM_SEGMENTS-1:0][FM_SEG_W-1:0] map_forward_q1,
@@ -25,10 +27,6 @@ module acf_flip_map
 );
 
   out_pair_t [PAIR_SLOTS-1:0] read_pair;
-  logic [FM_ROWS-1:0] row_read;
-  logic [FM_ROWS-1:0][FM_ADDR_W-1:0] row_addr;
-  logic [FM_ROWS-1:0] row_read_q;
-  logic [FM_ROWS-1:0][FM_ADDR_W-1:0] row_addr_q;
 
   logic [FM_BANKS-1:0] bank_out_read;
   logic [FM_BANKS-1:0][FM_ADDR_W-1:0] bank_out_addr;
@@ -39,37 +37,11 @@ module acf_flip_map
   assign read_pair[0] = map_read_early.first;
   assign read_pair[1] = map_read_early.second;
 
-  // Give the output read of the next cycle its rows
-  always_comb begin
-    for (int row = 0; row < FM_ROWS; row++) begin
-      row_read[row] = 1'b0;
-      row_addr[row] = read_pair[0].addr;
-      if (map_read_early.valid && read_pair[0].valid && read_pair[0].row == FM_ROW_W'(row)) begin
-        row_read[row] = 1'b1;
-      end else if (map_read_early.valid && read_pair[1].valid
-                   && read_pair[1].row == FM_ROW_W'(row)) begin
-        row_read[row] = 1'b1;
-        row_addr[row] = read_pair[1].addr;
-      end
-    end
-  end
-
-  // Register the read of each row in every cycle, since the banks look up their tags at the
-  // address even without a read. A row register reaches the five banks of its row.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_read_q <= '0;
-      row_addr_q <= '0;
-    end else begin
-      row_read_q <= row_read;
-      row_addr_q <= row_addr;
-    end
-  end
-
+  // Fan each registered row read out to the banks of its row
   always_comb begin
     for (int bank = 0; bank < FM_BANKS; bank++) begin
-      bank_out_read[bank] = row_read_q[bank/FM_COLS];
-      bank_out_addr[bank] = row_addr_q[bank/FM_COLS];
+      bank_out_read[bank] = map_row_read[bank/FM_COLS];
+      bank_out_addr[bank] = map_row_addr[bank/FM_COLS];
     end
   end
 

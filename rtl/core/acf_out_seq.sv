@@ -5,15 +5,17 @@ module acf_out_seq
   import acf_core_pkg::*;
   import acf_window_mem_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       seq_flush_early,
-    input  close_event_t                               sched_window_close,
-    input  logic         [BLOCK_SLOTS-1:0]             table_due,
-    input  logic         [BLOCK_SLOTS-1:0][GAIN_W-1:0] table_waited,
-    output logic                                       seq_start,
-    output logic         [  SET_SEL_W-1:0]             seq_start_slot,
-    output out_read_t                                  seq_read_early
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          seq_flush_early,
+    input  close_event_t                                  sched_window_close,
+    input  logic         [BLOCK_SLOTS-1:0]                table_due,
+    input  logic         [BLOCK_SLOTS-1:0][   GAIN_W-1:0] table_waited,
+    output logic                                          seq_start,
+    output logic         [  SET_SEL_W-1:0]                seq_start_slot,
+    output out_read_t                                     seq_read_early,
+    output logic         [    FM_ROWS-1:0]                seq_row_read,
+    output logic         [    FM_ROWS-1:0][FM_ADDR_W-1:0] seq_row_addr
 );
 
   localparam logic [GAIN_W-1:0] GAIN_LIMIT = GAIN_W'(CATCHUP_PAIRS);
@@ -46,6 +48,10 @@ module acf_out_seq
   logic [DL_PTR_W-1:0] even_index;
   out_read_t read_next;
   logic flush_q;
+  logic [FM_ROWS-1:0] row_read;
+  logic [FM_ROWS-1:0][FM_ADDR_W-1:0] row_addr;
+  logic [FM_ROWS-1:0] row_read_q;
+  logic [FM_ROWS-1:0][FM_ADDR_W-1:0] row_addr_q;
 
   // Register the core flush next to its loads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,5 +174,36 @@ module acf_out_seq
 
   // Give the read of the next cycle to the units, which each register it next to their loads
   assign seq_read_early = flush_q ? '0 : read_next;
+
+  // Give the output read of the next cycle its flip-map rows
+  always_comb begin
+    for (int row = 0; row < FM_ROWS; row++) begin
+      row_read[row] = 1'b0;
+      row_addr[row] = seq_read_early.first.addr;
+      if (seq_read_early.valid && seq_read_early.first.valid
+          && seq_read_early.first.row == FM_ROW_W'(row)) begin
+        row_read[row] = 1'b1;
+      end else if (seq_read_early.valid && seq_read_early.second.valid
+                   && seq_read_early.second.row == FM_ROW_W'(row)) begin
+        row_read[row] = 1'b1;
+        row_addr[row] = seq_read_early.second.addr;
+      end
+    end
+  end
+
+  // Register the read of each row in every cycle, since the banks look up their tags at the
+  // address even without a read. A row register reaches the five banks of its row.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_read_q <= '0;
+      row_addr_q <= '0;
+    end else begin
+      row_read_q <= row_read;
+      row_addr_q <= row_addr;
+    end
+  end
+
+  assign seq_row_read = row_read_q;
+  assign seq_row_addr = row_addr_q;
 
 endmodule

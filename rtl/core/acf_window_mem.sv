@@ -30,6 +30,8 @@ module acf_window_mem
 );
 
   out_read_t seq_read_early;
+  logic [FM_ROWS-1:0] seq_row_read;
+  logic [FM_ROWS-1:0][FM_ADDR_W-1:0] seq_row_addr;
   out_read_t store_read_q;
   out_read_t merge_read_q;
   logic seq_rst_n;
@@ -109,7 +111,9 @@ module acf_window_mem
       .table_waited      (table_waited),
       .seq_start         (seq_start),
       .seq_start_slot    (seq_start_slot),
-      .seq_read_early    (seq_read_early)
+      .seq_read_early    (seq_read_early),
+      .seq_row_read      (seq_row_read),
+      .seq_row_addr      (seq_row_addr)
   );
 
   // Due blocks, flags and counts
@@ -149,6 +153,8 @@ module acf_window_mem
       .upd_window_fm_port      (upd_window_fm_port),
       .sched_window_clear_early(sched_window_clear_early),
       .map_read_early          (seq_read_early),
+      .map_row_read            (seq_row_read),
+      .map_row_addr            (seq_row_addr),
       .window_upd_fm_state     (window_upd_fm_state),
       .map_tag_q1              (map_tag_q1),
       .map_forward_q1          (map_forward_q1),
