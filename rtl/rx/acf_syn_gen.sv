@@ -52,16 +52,19 @@ module acf_syn_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_q1                <= '0;
+      last_q1               <= 1'b0;
       write_q2              <= 1'b0;
       write_q3              <= 1'b0;
       gen_sched_block_start <= 1'b0;
     end else if (rx_srst) begin
       ctl_q1                <= '0;
+      last_q1               <= 1'b0;
       write_q2              <= 1'b0;
       write_q3              <= 1'b0;
       gen_sched_block_start <= 1'b0;
     end else begin
       ctl_q1                <= ctl_in;
+      last_q1               <= ctl_in.word == WORD_IDX_W'(LAST_WORD);
       write_q2              <= write_q1;
       write_q3              <= write_q2;
       gen_sched_block_start <= ctl_in.valid & ctl_in.sof;
@@ -104,8 +107,6 @@ module acf_syn_gen
   );
 
   // Accumulate column partials and read the previous block
-  assign last_q1 = ctl_q1.word == WORD_IDX_W'(LAST_WORD);
-
   acf_col_acc_bank #(
       .COLUMNS          (ROW_W),
       .ZERO_UNTIL_LOADED(1'b0)

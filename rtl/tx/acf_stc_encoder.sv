@@ -28,6 +28,9 @@ module acf_stc_encoder
   stage_ctl_t                     ctl_q1;
   stage_ctl_t                     ctl_q2;
   stage_ctl_t                     ctl_q3;
+  logic                           last_q1;
+  logic                           last_q2;
+  logic                           last_q3;
   logic       [   ROW_INFO_W-1:0] info_even_q1;
   logic       [   ROW_INFO_W-1:0] info_odd_q1;
   stc_rem_t                       term_even_q1;
@@ -50,8 +53,8 @@ module acf_stc_encoder
   logic       [    ROW_PAR_W-1:0] parity_even;
   logic       [    ROW_PAR_W-1:0] parity_odd;
   logic       [       LINE_W-1:0] line_data;
-  logic                           info_read;
-  logic                           parity_read;
+  logic                           info_read_q1;
+  logic                           parity_read_q1;
   logic       [  INFO_PAIR_W-1:0] info_pair_q1;
   logic       [PARITY_PAIR_W-1:0] parity_pair_q1;
   logic       [    ROW_PAR_W-1:0] sent_parity_even_q3;
@@ -83,6 +86,39 @@ module acf_stc_encoder
       ctl_q1 <= ctl_in;
       ctl_q2 <= ctl_q1;
       ctl_q3 <= ctl_q2;
+    end
+  end
+
+  // Number the parity pairs from the first word after the information pairs
+  function automatic logic [PARITY_PAIR_W-1:0] parity_pair(input logic [WORD_IDX_W-1:0] word);
+    return PARITY_PAIR_W'(word - WORD_IDX_W'(INFO_PAIRS));
+  endfunction
+
+  // Decode the bank controls a stage ahead, so that every bank input is a flop.
+  // Clear the parity pair to its value for word 0, which is not zero, because
+  // ctl_q1 clears to word 0.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_q1        <= 1'b0;
+      last_q2        <= 1'b0;
+      last_q3        <= 1'b0;
+      info_read_q1   <= 1'b0;
+      parity_read_q1 <= 1'b0;
+      parity_pair_q1 <= parity_pair('0);
+    end else if (tx_srst) begin
+      last_q1        <= 1'b0;
+      last_q2        <= 1'b0;
+      last_q3        <= 1'b0;
+      info_read_q1   <= 1'b0;
+      parity_read_q1 <= 1'b0;
+      parity_pair_q1 <= parity_pair('0);
+    end else begin
+      last_q1        <= ctl_in.word == WORD_IDX_W'(LAST_WORD);
+      last_q2        <= last_q1;
+      last_q3        <= last_q2;
+      info_read_q1   <= ctl_in.valid & (ctl_in.word < WORD_IDX_W'(INFO_PAIRS));
+      parity_read_q1 <= ctl_in.valid & (ctl_in.word >= WORD_IDX_W'(INFO_PAIRS));
+      parity_pair_q1 <= parity_pair(ctl_in.word);
     end
   end
 
@@ -140,13 +176,10 @@ module acf_stc_encoder
   );
 
   // Pick the bank that holds columns 2k and 2k+1
-  assign info_read      = ctl_q1.valid & (ctl_q1.word < WORD_IDX_W'(INFO_PAIRS));
-  assign parity_read    = ctl_q1.valid & (ctl_q1.word >= WORD_IDX_W'(INFO_PAIRS));
-  assign info_pair_q1   = ctl_q1.word;
-  assign parity_pair_q1 = PARITY_PAIR_W'(ctl_q1.word - WORD_IDX_W'(INFO_PAIRS));
+  assign info_pair_q1 = ctl_q1.word;
 
   always_ff @(posedge clk) begin
-    if (ctl_q1.valid) parity_part_q2 <= parity_read;
+    if (ctl_q1.valid) parity_part_q2 <= parity_read_q1;
   end
 
   // Add information columns as the row pair enters
@@ -159,12 +192,12 @@ module acf_stc_encoder
       .bank_clear   (tx_srst),
       .acc_valid    (ctl_q1.valid),
       .acc_first    (ctl_q1.sof),
-      .acc_last     (ctl_q1.word == WORD_IDX_W'(LAST_WORD)),
+      .acc_last     (last_q1),
       .acc_bits_even(info_even_q1),
       .acc_bits_odd (info_odd_q1),
       .acc_term_even(term_even_q1),
       .acc_term_odd (term_odd_q1),
-      .read_en      (info_read),
+      .read_en      (info_read_q1),
       .read_pair    (info_pair_q1),
       .read_even_q  (info_col_even_q2),
       .read_odd_q   (info_col_odd_q2)
@@ -180,12 +213,12 @@ module acf_stc_encoder
       .bank_clear   (tx_srst),
       .acc_valid    (ctl_q3.valid),
       .acc_first    (ctl_q3.sof),
-      .acc_last     (ctl_q3.word == WORD_IDX_W'(LAST_WORD)),
+      .acc_last     (last_q3),
       .acc_bits_even(sent_parity_even_q3),
       .acc_bits_odd (sent_parity_odd_q3),
       .acc_term_even(term_even_q3),
       .acc_term_odd (term_odd_q3),
-      .read_en      (parity_read),
+      .read_en      (parity_read_q1),
       .read_pair    (parity_pair_q1),
       .read_even_q  (parity_col_even_q2),
       .read_odd_q   (parity_col_odd_q2)
