@@ -57,7 +57,7 @@ puts "corner_slack: wrote $port_report_path"
 
 # Write the worst setup slack through the ports of each link budget of the
 # unit, from the link table that the SDC applied
-source [file join [file dirname $::env(SDC_FILE)] links.tcl]
+source [file join [file dirname [info script]] links.tcl]
 set link_report_path $::env(REPORTS_DIR)/6_link_slack.rpt
 set link_report [open $link_report_path w]
 foreach entry [unit_link_ports $::env(DESIGN_NAME)] {
