@@ -8,7 +8,8 @@ module acf_accept_unit
     input  logic                                               clk,
     input  logic                                               rst_n,
     input  logic                                               sched_core_flush_early,
-    input  logic                                               lane_group_valid,
+    input  logic                                               pipe_group_valid,
+    input  logic            [      LANES-1:0]                  lane_out_valid,
     input  dec_result_t     [      LANES-1:0]                  lane_out_result,
     input  logic            [ISSUE_IDX_W-1:0]                  lane_group_issue,
     input  logic            [ FM_CHUNK_W-1:0]                  accept_chunk,
@@ -24,13 +25,15 @@ module acf_accept_unit
     output fm_port_t        [   FM_BANKS-1:0][FM_NEW_MAX-1:0]  upd_window_fm_port,
     output bank_write_t     [ SYN_QUEUES-1:0]                  queue_commit,
     output own_write_t      [      LANES-1:0]                  accept_own,
-    output logic            [      LANES-1:0]                  accept_deferred
+    output logic            [$clog2(LANES+1)-1:0]              accept_deferred_count
 );
 
   logic [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic rank_accept_valid_q2;
   logic accept_valid;
   logic [REQS-1:0] accept_flip;
+  logic [LANES-1:0] accept_deferred;
   /* verilator lint_on UNUSEDSIGNAL */
   syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port;
 
@@ -38,7 +41,8 @@ module acf_accept_unit
       .clk                   (clk),
       .rst_n                 (rst_n),
       .sched_core_flush_early(sched_core_flush_early),
-      .lane_group_valid      (lane_group_valid),
+      .pipe_group_valid      (pipe_group_valid),
+      .lane_out_valid        (lane_out_valid),
       .lane_out_result       (lane_out_result),
       .lane_group_issue      (lane_group_issue),
       .accept_chunk          (accept_chunk),
@@ -50,9 +54,11 @@ module acf_accept_unit
       .syn_queue_occ         (syn_queue_occ),
       .window_upd_fm_state   (window_upd_fm_state),
       .window_upd_cs_free    (window_upd_cs_free),
+      .rank_accept_valid_q2  (rank_accept_valid_q2),
       .accept_valid          (accept_valid),
       .accept_flip           (accept_flip),
       .accept_deferred       (accept_deferred),
+      .accept_deferred_count (accept_deferred_count),
       .accept_own            (accept_own),
       .accept_syn_port       (accept_syn_port),
       .upd_window_fm_port    (upd_window_fm_port),

@@ -442,7 +442,7 @@ bind acf_upd_path acf_upd_path_chk u_upd_path_chk (
     .accept_issue       (accept_issue),
     .lane_out_valid     (lane_out_valid),
     .lane_out_tag       (lane_out_tag),
-    .lane_group_valid   (lane_group_valid),
+    .lane_group_valid   (u_accept_pipe.u_accept_group.lane_group_valid),
     .lane_group_issue   (pipe_issue_q[1+LANE_LAT]),
     .group_rank_flip_q1 (u_accept_pipe.group_rank_flip_q1),
     .rank_accept_flip_q2(u_accept_pipe.rank_accept_flip_q2),

@@ -8,7 +8,8 @@ module acf_accept_formal
     input logic                                                   clk,
     input logic                                                   rst_n,
     input logic                                                   sched_core_flush_early,
-    input logic                                                   lane_group_valid,
+    input logic                                                   pipe_group_valid,
+    input logic            [     LANES-1:0]                       lane_out_valid,
     input dec_result_t     [     LANES-1:0]                       lane_out_result,
     input logic            [ISSUE_IDX_W-1:0]                      lane_group_issue,
     input flip_kind_e                                             slot_column_kind,
@@ -22,9 +23,11 @@ module acf_accept_formal
 );
 
   logic [1:0][ISSUE_IDX_W-1:0]                 issue_q;
+  logic                                        rank_accept_valid_q2;
   logic                                        accept_valid;
   logic [REQS-1:0]                             accept_flip;
   logic [LANES-1:0]                            accept_deferred;
+  logic [$clog2(LANES+1)-1:0]                  accept_deferred_count;
   own_write_t [LANES-1:0]                      accept_own;
   syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port;
   fm_port_t [FM_BANKS-1:0][FM_NEW_MAX-1:0]     upd_window_fm_port;
@@ -41,7 +44,8 @@ module acf_accept_formal
       .clk                   (clk),
       .rst_n                 (rst_n),
       .sched_core_flush_early(sched_core_flush_early),
-      .lane_group_valid      (lane_group_valid),
+      .pipe_group_valid      (pipe_group_valid),
+      .lane_out_valid        (lane_out_valid),
       .lane_out_result       (lane_out_result),
       .lane_group_issue      (lane_group_issue),
       .accept_chunk          (issue_q[1][FM_CHUNK_W-1:0]),
@@ -53,9 +57,11 @@ module acf_accept_formal
       .syn_queue_occ         (syn_queue_occ),
       .window_upd_fm_state   (window_upd_fm_state),
       .window_upd_cs_free    (window_upd_cs_free),
+      .rank_accept_valid_q2  (rank_accept_valid_q2),
       .accept_valid          (accept_valid),
       .accept_flip           (accept_flip),
       .accept_deferred       (accept_deferred),
+      .accept_deferred_count (accept_deferred_count),
       .accept_own            (accept_own),
       .accept_syn_port       (accept_syn_port),
       .upd_window_fm_port    (upd_window_fm_port),
@@ -393,7 +399,7 @@ module acf_accept_formal
   acf_accept_chk checker_inst (
       .clk               (clk),
       .rst_n             (rst_n),
-      .lane_group_valid  (lane_group_valid),
+      .lane_group_valid  (u_accept_pipe.u_accept_group.lane_group_valid),
       .lane_out_result   (lane_out_result),
       .lane_group_issue  (lane_group_issue),
       .slot_column_kind  (slot_column_kind),

@@ -5,29 +5,33 @@ module acf_accept
   import acf_core_pkg::*;
   import acf_upd_path_pkg::*;
 #(
-    parameter  int unsigned LANE_COUNT = LANES,
-    parameter  int unsigned QUEUES     = SYN_QUEUES,
-    localparam int unsigned FLIPS      = LANE_COUNT * MAX_FLIPS,
-    localparam int unsigned BANKS      = LANE_COUNT * FM_COLS,
-    localparam int unsigned CHUNK_W    = $clog2(FM_SEG_W / LANE_COUNT)
+    parameter  int unsigned LANE_COUNT       = LANES,
+    parameter  int unsigned QUEUES           = SYN_QUEUES,
+    localparam int unsigned FLIPS            = LANE_COUNT * MAX_FLIPS,
+    localparam int unsigned BANKS            = LANE_COUNT * FM_COLS,
+    localparam int unsigned CHUNK_W          = $clog2(FM_SEG_W / LANE_COUNT),
+    localparam int unsigned DEFERRED_COUNT_W = $clog2(LANE_COUNT + 1)
 ) (
-    input  logic                                                rank_accept_valid_q2,
-    input  logic            [   CHUNK_W-1:0]                    accept_chunk,
-    input  flip_rank_t      [     FLIPS-1:0]                    rank_accept_flip_q2,
-    input  syn_group_t      [    QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_syn_q2,
-    input  syn_t            [    QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_value_q2,
-    input  fm_group_t       [     BANKS-1:0][   FM_NEW_MAX-1:0] rank_accept_fm_q2,
-    input  logic            [    QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
-    input  fm_queue_state_t [     BANKS-1:0]                    window_upd_fm_state,
-    input  cs_cand_t        [  CS_DEPTH-1:0]                    rank_accept_cs_q2,
-    input  logic            [CS_COUNT_W-1:0]                    window_upd_cs_free,
-    output logic            [     FLIPS-1:0]                    accept_flip,
-    output logic            [LANE_COUNT-1:0]                    accept_deferred,
-    output own_write_t      [LANE_COUNT-1:0]                    accept_own,
-    output syn_port_t       [    QUEUES-1:0][  SYN_NEW_MAX-1:0] accept_syn_port,
-    output fm_port_t        [     BANKS-1:0][   FM_NEW_MAX-1:0] upd_window_fm_port,
-    output logic            [     FLIPS-1:0]                    accept_stored,
-    output cs_port_t        [  CS_DEPTH-1:0]                    upd_window_cs_port
+    input  logic                                                      rank_accept_valid_q2,
+    input  logic                                                      sched_core_flush,
+    input  logic            [         CHUNK_W-1:0]                    accept_chunk,
+    input  flip_rank_t      [           FLIPS-1:0]                    rank_accept_flip_q2,
+    input  syn_group_t      [          QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_syn_q2,
+    input  syn_t            [          QUEUES-1:0][  SYN_NEW_MAX-1:0] rank_accept_value_q2,
+    input  fm_group_t       [           BANKS-1:0][   FM_NEW_MAX-1:0] rank_accept_fm_q2,
+    input  logic            [          QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ,
+    input  fm_queue_state_t [           BANKS-1:0]                    window_upd_fm_state,
+    input  cs_cand_t        [        CS_DEPTH-1:0]                    rank_accept_cs_q2,
+    input  logic            [      CS_COUNT_W-1:0]                    window_upd_cs_free,
+    output logic                                                      accept_valid,
+    output logic            [           FLIPS-1:0]                    accept_flip,
+    output logic            [      LANE_COUNT-1:0]                    accept_deferred,
+    output logic            [DEFERRED_COUNT_W-1:0]                    accept_deferred_count,
+    output own_write_t      [      LANE_COUNT-1:0]                    accept_own,
+    output syn_port_t       [          QUEUES-1:0][  SYN_NEW_MAX-1:0] accept_syn_port,
+    output fm_port_t        [           BANKS-1:0][   FM_NEW_MAX-1:0] upd_window_fm_port,
+    output logic            [           FLIPS-1:0]                    accept_stored,
+    output cs_port_t        [        CS_DEPTH-1:0]                    upd_window_cs_port
 );
 
   localparam int unsigned PAIRS = LANE_COUNT / 2;
@@ -52,7 +56,9 @@ module acf_accept
   logic [PAIRS-1:0][FM_COLS-1:0][2*MAX_FLIPS-1:0] word_passed;
   logic [FLIPS-1:0][FM_SEG_BIT_W-1:0] flip_bit;
 
-  assign valid = rank_accept_valid_q2;
+  // Drop the ranked groups in the cycle of a flush
+  assign valid = rank_accept_valid_q2 && !sched_core_flush;
+  assign accept_valid = valid;
 
   // Compare each rank with the room left once the head has gone
   always_comb begin
@@ -148,6 +154,9 @@ module acf_accept
       end
     end
   end
+
+  // Count the deferred lanes for the controller
+  assign accept_deferred_count = DEFERRED_COUNT_W'(count_ones_64(64'(accept_deferred)));
 
   // Hand the accepted syndrome groups to their queues
   always_comb begin

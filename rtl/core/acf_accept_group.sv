@@ -11,7 +11,8 @@ module acf_accept_group
     input  logic                                                        clk,
     input  logic                                                        rst_n,
     input  logic                                                        sched_core_flush_early,
-    input  logic                                                        lane_group_valid,
+    input  logic                                                        pipe_group_valid,
+    input  logic        [ LANE_COUNT-1:0]                               lane_out_valid,
     input  dec_result_t [ LANE_COUNT-1:0]                               lane_out_result,
     input  logic        [ISSUE_IDX_W-1:0]                               lane_group_issue,
     input  flip_kind_e                                                  slot_column_kind,
@@ -46,6 +47,7 @@ module acf_accept_group
   logic [LANE_COUNT-1:0][MAX_FLIPS-1:0][MAX_FLIPS-1:0] order;
   logic [FM_ADDR_W-1:0] forward_addr;
   logic flush_q;
+  logic lane_group_valid;
 
   // Register the core flush next to its loads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -55,6 +57,9 @@ module acf_accept_group
       flush_q <= sched_core_flush_early;
     end
   end
+
+  // Take the lane results of an issue cycle
+  assign lane_group_valid = pipe_group_valid && (&lane_out_valid) && !flush_q;
 
   // Classify every flip and locate its queues
   always_comb begin

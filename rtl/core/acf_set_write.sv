@@ -11,7 +11,7 @@ module acf_set_write
     input  logic                                         clk,
     input  logic                                         rst_n,
     input  logic                                         sched_core_flush_early,
-    input  logic                                         accept_valid,
+    input  logic                                         rank_accept_valid_q2,
     input  logic        [ISSUE_IDX_W-1:0]                accept_issue,
     input  own_write_t  [      LANES-1:0]                accept_own,
     input  logic        [  SET_SEL_W-1:0]                slot_decoded,
@@ -42,6 +42,7 @@ module acf_set_write
   logic [ISSUE_IDX_W-1:0] own_issue_q1;
   bank_write_t [BANKS-1:0] own_bank_write;
   logic flush_q;
+  logic accept_valid;
 
   // Register the core flush next to its loads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,6 +52,9 @@ module acf_set_write
       flush_q <= sched_core_flush_early;
     end
   end
+
+  // Drop the accepted groups in the cycle of a flush
+  assign accept_valid = rank_accept_valid_q2 && !flush_q;
 
   // Hold the own write-backs for a cycle, so that every set memory write and
   // the generator's yield come from registers. No lane reads the decoded set's

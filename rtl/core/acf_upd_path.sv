@@ -71,16 +71,17 @@ module acf_upd_path
   syn_t [LANES-1:0] lane_out_syn;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic lane_group_valid;
-  logic accept_valid;
+  logic rank_accept_valid_q2;
   logic [ISSUE_IDX_W-1:0] accept_issue;
   logic [SYN_QUEUES-1:0][SYN_Q_COUNT_W-1:0] syn_queue_occ;
-  // Per-flip result for the bound checker
+  // Acceptance results for the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
+  logic accept_valid;
   logic [REQS-1:0] accept_flip;
   logic [REQS-1:0] accept_stored;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0] accept_deferred;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DEFERRED_W-1:0] accept_deferred_count;
   own_write_t [LANES-1:0] accept_own;
   syn_port_t [SYN_QUEUES-1:0][SYN_NEW_MAX-1:0] accept_syn_port;
 
@@ -92,10 +93,9 @@ module acf_upd_path
   logic [SET_BANKS-1:0][GEN_COUNT_W-1:0] gen_bank_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [DEFERRED_W-1:0] deferred_count;
   logic flush_q;
 
-  // Register the core flush for the issue and acceptance gates
+  // Register the core flush for the issue pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q <= 1'b0;
@@ -207,9 +207,6 @@ module acf_upd_path
     end
   end
 
-  // Take the lane results of an issue cycle
-  assign lane_group_valid = pipe_valid_q[LANE_OUT] && (&lane_out_valid) && !flush_q;
-
   assign accept_issue = pipe_issue_q[PIPE_LAST];
 
   // Form, rank and accept the groups
@@ -217,7 +214,8 @@ module acf_upd_path
       .clk                   (clk),
       .rst_n                 (rst_n),
       .sched_core_flush_early(sched_core_flush_early),
-      .lane_group_valid      (lane_group_valid),
+      .pipe_group_valid      (pipe_valid_q[LANE_OUT]),
+      .lane_out_valid        (lane_out_valid),
       .lane_out_result       (lane_out_result),
       .lane_group_issue      (pipe_issue_q[LANE_OUT]),
       .accept_chunk          (accept_issue[FM_CHUNK_W-1:0]),
@@ -229,9 +227,11 @@ module acf_upd_path
       .syn_queue_occ         (syn_queue_occ),
       .window_upd_fm_state   (window_upd_fm_state),
       .window_upd_cs_free    (window_upd_cs_free),
+      .rank_accept_valid_q2  (rank_accept_valid_q2),
       .accept_valid          (accept_valid),
       .accept_flip           (accept_flip),
       .accept_deferred       (accept_deferred),
+      .accept_deferred_count (accept_deferred_count),
       .accept_own            (accept_own),
       .accept_syn_port       (accept_syn_port),
       .upd_window_fm_port    (upd_window_fm_port),
@@ -269,7 +269,7 @@ module acf_upd_path
       .clk                   (clk),
       .rst_n                 (rst_n),
       .sched_core_flush_early(sched_core_flush_early),
-      .accept_valid          (accept_valid),
+      .rank_accept_valid_q2  (rank_accept_valid_q2),
       .accept_issue          (accept_issue),
       .accept_own            (accept_own),
       .slot_decoded          (decoded_q),
@@ -297,14 +297,12 @@ module acf_upd_path
       .upd_window_scan       (upd_window_scan)
   );
 
-  // Count deferred lanes for the next cycle
-  assign deferred_count = DEFERRED_W'(count_ones_64(64'(accept_deferred)));
-
+  // Register the deferred lane count for the controller
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_ctl_deferred <= '0;
     end else begin
-      core_ctl_deferred <= deferred_count;
+      core_ctl_deferred <= accept_deferred_count;
     end
   end
 

@@ -3,7 +3,7 @@
 bind acf_upd_path acf_accept_chk u_accept_chk (
     .clk               (clk),
     .rst_n             (rst_n),
-    .lane_group_valid  (lane_group_valid),
+    .lane_group_valid  (u_accept_pipe.u_accept_group.lane_group_valid),
     .lane_out_result   (lane_out_result),
     .lane_group_issue  (pipe_issue_q[LANE_OUT]),
     .slot_column_kind  (column_kind_q),
