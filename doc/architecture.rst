@@ -175,8 +175,9 @@ cycle where gates lie in one unit at most along a path between units, that is,
 where a signal leaves a register of the unit it comes from or enters a
 register of the unit it goes to, with no gate between. Glue logic in a parent
 module is never laid out on its own, so a signal that passes the glue between
-two units must not meet a gate there. A glue register loads a unit output
-directly, and its output reaches the unit inputs directly.
+two units must not meet a gate there, and a glue register whose output reaches
+the gates of a unit must reach them directly. The parents' own logic between
+glue registers is timed only by ``make synth-flat``, before placement.
 
 Signals decided a cycle ahead carry the suffix ``_early``. The unit that forms
 them can use the cycle up to its last 600 ps, and every load registers them at

@@ -441,7 +441,7 @@ were faults of the text and of the port budgets.
    * - RF-1
      - With 600 ps outside every port, a register in the control unit could take 2,400 ps to its port, the scheduler 1,800 ps and a flush register's load another 2,400 ps, 6,600 ps in all, although every unit met its own constraints.
      - Wrong timing inside the block
-     - The layouts give every ``*_early`` input 2,400 ps of input delay and the registers that feed the scheduler's gates 2,400 ps of output delay, so the ends of each path that have no gates must fit in 600 ps.
+     - The layouts give every ``*_early`` input 2,500 ps of input delay and the registers that feed the scheduler's gates 2,500 ps of output delay, so the ends of each path that have no gates must fit in 600 ps with the wire (RL-4).
      - ``make pnr`` of the units with such ports (sign-off report, section Layout)
    * - RF-2
      - The output budget read as valid from 0 ps after the edge to 600 ps before the next one, which ``prdata`` cannot meet when ``psel`` arrives at 600 ps.
@@ -468,3 +468,65 @@ were faults of the text and of the port budgets.
      - Frames lost on a protocol fault
      - The specification states the APB4 rule and this outcome.
      - No test drops a transfer. The testbench's APB master keeps the rules, and the control unit's checker asserts the prediction in every test
+
+Review of the link budgets
+==========================
+
+Signals between units with gates on both sides now share the cycle by link
+budgets (architecture document, section Timing between units), and glue gates
+between units were moved into the units. The changed section was read by a
+reviewer who saw only the requirements, that section and the port budgets of
+the interface specification. The reviewer recomputed every chain of the table
+and found that each adds up to 3,000 ps with a positive share for every unit.
+The findings concern what the budgets leave out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RL-1
+     - A driver's output may change from 0 ps while its load assumes 20 ps, and each unit counts its port delays from its own registers with no allowance for skew between the units' clock trees. A unit with 200 ps less insertion delay than its load breaks hold, and one with 200 ps more takes that from a link of exactly one cycle.
+     - Untimed hold and skew between units
+     - None in the layouts. The constraints assume a clock tree that balances the units, and the README lists the missing allowance among the known issues.
+     - None
+   * - RL-2
+     - The 100 ps wire allowance of a link, and the 600 ps outside a unit, hold only for short wires. The 2,560 bits of ``delay_read_data`` cross a delay line far wider than the 0.2 mm that 100 ps reaches without repeaters.
+     - Untimed wires between units
+     - None in the layouts. The allowance assumes linked units placed side by side with repeaters on long wires, which no run here checks. Listed in the README.
+     - None
+   * - RL-3
+     - Nothing showed that every crossing outside the table has a register at one end, and an entry binds only the load it names.
+     - Unbounded paths
+     - A structural reading of the elaborated design, outside the repository, matched every crossing with gates on both sides against the table. It found no unit-to-unit crossing without an entry, one missed crossing once a flop enable counts as a gate (``slot_data`` into the transmit gearbox, now an entry), and glue gates in 16 groups, which were moved into the units except the reset AND.
+     - The structural reading, outside the repository and CI
+   * - RL-4
+     - The registered outputs had to settle by 600 ps at their port and their loads assumed 600 ps at theirs, leaving nothing for the wire, and the same held for ``*_early`` signals at 2,400 ps.
+     - Wrong timing between units
+     - Registered outputs settle by 500 ps and ``*_early`` inputs arrive at 2,500 ps.
+     - ``make pnr`` of the units with such ports
+   * - RL-5
+     - The reset of each unit leaves the synchronizer through an AND gate in the top level, and the reset net reaches every unit without repeaters.
+     - Untimed reset release
+     - None. The AND keeps the reset asserted from power-up when ``rst_n`` never fell. Listed in the README.
+     - None
+   * - RL-6
+     - Glue registers lie in no layout, so their setup and hold against the neighbouring units are checked nowhere after placement.
+     - Untimed registers
+     - The flip map's row registers moved into the output sequencer. The other glue registers and the parents' own logic are timed only by ``make synth-flat``, which the README lists.
+     - ``window_mem_*``, ``dec_core_*`` and top-level tests of the moved registers
+   * - RL-7
+     - The entries name submodule ports, some of which belong to units without a layout or with a reduced one, so the claim that the layouts time every entry went further than the flow.
+     - Overstated claim
+     - The section says that an entry binds only its named load and that a unit without a layout leaves its ends untimed. The sign-off report lists the link slack of each laid-out end.
+     - ``make pnr`` (``6_link_slack.rpt``)
+   * - RL-8
+     - The registered outputs were described, not named, and the rule that every load registers an ``*_early`` signal at once contradicted the table's entry for ``seq_read_early``.
+     - Unclear text
+     - The ports are named and the exception is stated.
+     - None, a text fault
+

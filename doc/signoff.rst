@@ -863,14 +863,20 @@ unit into the table below and fails on a missing or unparsed report.
 
 The clock is 3.0 ns. Every input has a maximum delay of 600 ps and a minimum
 of 20 ps, and every output a maximum of 600 ps and a minimum of 0 ps, which
-leaves 20% of the period to the neighbouring unit on each side. Two kinds of
+leaves 20% of the period to the neighbouring unit on each side. Three kinds of
 port differ, because they are ends of paths whose gates lie in the unit at the
-other end (architecture document, section Timing between units). Inputs named
-``*_early`` are registered at once and have a maximum delay of 2,400 ps, and
-the registered outputs ``ctl_rx_srst``, ``ctl_rx_srst_next``, ``ctl_core_w``,
-``ctl_core_w_loaded``, ``align_ctl_in_frame``, ``deframer_ctl_frame_start``,
-``gen_sched_write_next`` and ``gen_upd_write`` have a maximum output delay of
-2,400 ps. ``rst_n`` is
+other end or in both units (architecture document, section Timing between
+units). Inputs named ``*_early`` are registered at once and have a maximum
+delay of 2,500 ps. The registered outputs ``ctl_rx_srst``,
+``ctl_rx_srst_next``, ``ctl_core_w``, ``ctl_core_w_loaded``,
+``align_ctl_in_frame``, ``deframer_ctl_frame_start``, ``gen_sched_write_next``
+and ``gen_upd_write`` have a maximum output delay of 2,500 ps. The ports of
+the link entries in ``syn/pnr/links.tcl`` get a maximum output delay of
+3,000 ps less the entry's time at the driving unit, and a maximum input delay
+of the entry's time plus 100 ps at the loading unit. The constraint file stops
+with an error when an entry names a port that the unit does not have. The
+flow's final report writes the worst setup slack through the ports of each
+entry (``6_link_slack.rpt``), and ``pnr_report.py`` lists it. ``rst_n`` is
 timed like the other inputs, because it leaves a reset stage on ``clk``. The
 port delays are counted from the clock at one flop of the unit
 (``-reference_pin``), because every input leaves a flop of a neighbouring unit
@@ -886,42 +892,131 @@ in ps.
 
 The RTL commit column gives the last commit of ``rtl/`` that the layout was
 run on, which ``make pnr`` writes into the unit's folder when the flow
-finishes. Every row was compared with the RTL of commit 1941087. The files
+finishes. Every row was compared with the RTL of commit 0d77478. The files
 that slang elaborates for the unit (its modules and the packages they import)
-were compared with ``git diff`` between the row's commit and 1941087, and where
-a file had changed, the unit's elaborations at both commits, with the row's
-parameters, were proved equal by a Yosys miter and ABC's ``dprove``. These
-proofs were run outside the repository. No file of acf_dec_lane changed after
-c819191, and none of the rows run on d46f477 changed up to 1941087. The files
-of acf_chan_track, acf_accept_fm_port, acf_accept_fm_mux,
-acf_accept_word_mask, acf_accept_syn_mux, acf_row_xor_tree_unit, acf_fm_read,
-acf_chan_fifo, acf_col_acc_bank, acf_scrambler and acf_gcc_rx_fifo changed in
-comments, register names, package definitions that they do not use and a size
-parameter whose full-size default keeps the logic, and each unit was proved
-equal. acf_iter_sched, acf_ctl and acf_tx_framer had changed in logic since
-their earlier rows and were laid out again.
+were compared with ``git diff`` between the row's commit and 0d77478, outside
+the repository. No file changed for acf_dec_lane, acf_tx_framer,
+acf_iter_sched, acf_ctl, acf_lane_read_mux, acf_line_stage, acf_fm_read and
+acf_fm_bank. The files of acf_chan_track, acf_accept_fm_port,
+acf_accept_fm_mux, acf_accept_word_mask, acf_accept_syn_mux,
+acf_row_xor_tree_unit, acf_chan_fifo, acf_col_acc_bank, acf_scrambler and
+acf_gcc_rx_fifo changed up to commit 1941087 in comments, register names,
+package definitions that they do not use and a size parameter whose full-size
+default keeps the logic, and none changed after it. Each of these units was
+proved equal to its elaboration at 1941087, with the row's parameters, by a
+Yosys miter and ABC's ``dprove``, also outside the repository. The other rows
+were run on 0d77478.
 
-The constraint file gained the budgets of the ``*_early`` inputs and the listed
-outputs after the rows of 08a46a6, 9003b01 and c819191 were run. The units of
-those rows that still stand have none of these ports, so their constraints are
-the same as now. The units that have such ports were laid out again with the
-present constraints: acf_iter_sched, acf_ctl, acf_syn_queue, acf_block_table,
-acf_out_seq, acf_align_fsm, acf_lane_read_mux, acf_fm_bank, acf_accept_group
-and acf_accept_rank. acf_tx_framer was laid out with the constraint file as it
-was before these budgets, which gives it the same constraints, and ``make
-pnr-retime`` with the present file gave the same slack.
+The constraint file gained the link budgets, and the wire allowance of the
+``*_early`` inputs and the registered outputs, after the older rows were run.
+The units that have such ports were laid out again with the present file:
+acf_fm_bank, acf_fm_read, acf_syn_queue, acf_block_table, acf_out_seq,
+acf_align_fsm and acf_accept_group. acf_iter_sched, acf_ctl,
+acf_lane_read_mux, acf_tx_framer and acf_line_stage were timed again on their
+routed layouts with ``make pnr-retime`` and the present file, and the table
+gives those figures. The row of acf_accept_rank was laid out on 1941087 with
+the file as it was before, which gave its ``*_early`` inputs 100 ps more. Its
+layout on 0d77478 with the present file reached the second iteration of
+detailed routing and was stopped so that the CI run had the machine alone, so
+that row does not show the present constraints. The units of the other rows
+have none of these ports, so their constraints are the same as now.
+
+The slack through the ports of each link entry, from ``6_link_slack.rpt``, is
+below for every laid-out unit that has such ports. The time is the settle time
+at an output and the arrival time at an input. It is already part of the
+worst slack in the table further down, and the slack at BC is larger in every
+row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Port
+     - Time (ps)
+     - WC setup slack (ps)
+   * - acf_fm_bank
+     - ``bank_out_forward``
+     - 1,600
+     - 195
+   * - acf_fm_bank
+     - ``bank_out_tag``
+     - 1,600
+     - 380
+   * - acf_fm_bank
+     - ``bank_state``
+     - 1,000
+     - 180
+   * - acf_fm_bank
+     - ``bank_port``
+     - 2,100
+     - 59
+   * - acf_fm_read
+     - ``bank_out_forward``
+     - 1,700
+     - 883
+   * - acf_fm_read
+     - ``bank_out_tag``
+     - 1,700
+     - 909
+   * - acf_fm_read
+     - ``map_ram_word``
+     - 2,300
+     - 1,247
+   * - acf_fm_read
+     - ``read_row``
+     - 1,900
+     - 918
+   * - acf_fm_read
+     - ``read_rotate``
+     - 1,900
+     - 797
+   * - acf_syn_queue
+     - ``queue_commit``
+     - 600
+     - 171
+   * - acf_syn_queue
+     - ``accept_queue_port``
+     - 2,100
+     - 358
+   * - acf_block_table
+     - ``table_read_info``
+     - 1,900
+     - 783
+   * - acf_block_table
+     - ``table_start``
+     - 2,300
+     - 401
+   * - acf_out_seq
+     - ``seq_read_early``
+     - 1,800
+     - 698
+   * - acf_out_seq
+     - ``seq_start``
+     - 2,200
+     - 993
+   * - acf_lane_read_mux
+     - ``mem_read_data``
+     - 2,000
+     - 643
 
 ``make pnr-retime UNIT=...`` times a routed unit again with the present
-constraints, and with ``PNR_INPUT_MAX`` as the input budget when it is given.
-With the input budget raised past the measured slack of the port paths, from
-600 ps to 2,000 ps for acf_iter_sched (worst input path 1,189 ps at WC, through
-the scheduler to ``sched_upd_issue_valid_early``) and to 1,800 ps for acf_ctl
-(970 ps at WC, from the APB inputs to ``prdata``), the timing failed by 211 ps
-and 230 ps at WC, and ``pnr_report.py`` reported both units as misses. This
-shows that the layouts bound the paths from the block's APB ports and through
-the scheduler with the stated budgets. Paths with gates in more than one unit
-are not bounded by the unit layouts, and the known issues of the README list
-them.
+constraints. ``PNR_INPUT_MAX`` raises the input budget of the unit's ports,
+and ``PNR_LINK_SHIFT`` takes the given time from the unit at each of its link
+ports. Each was run once past the measured slack and failed, and
+``pnr_report.py`` reported each unit as a miss:
+
+- acf_iter_sched with 2,000 ps of input budget (worst input path 1,189 ps at
+  WC, through the scheduler to ``sched_upd_issue_valid_early``) failed by
+  211 ps at WC.
+- acf_ctl with 1,800 ps (970 ps at WC, from the APB inputs to ``prdata``)
+  failed by 230 ps.
+- acf_fm_bank with a link shift of 100 ps (59 ps at WC, from ``bank_port``)
+  failed by 41 ps.
+
+This shows that the layouts bound the paths from the block's APB ports,
+through the scheduler and along the link budgets with the stated figures.
+The architecture document and the README list what the unit layouts leave
+unbounded.
 
 acf_chan_fifo is a submodule of the transmit slot
 selection, acf_chan_track and acf_gcc_rx_fifo of the receive deframer, and
@@ -982,15 +1077,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_out_seq
      - full
-     - d46f477
-     - 1,005
-     - 101
+     - 0d77478
+     - 1,808
+     - 199
      - 0
-     - 551
-     - 9
-     - 576
-     - 14
-     - 944 / 0
+     - 440
+     - 4
+     - 472
+     - 11
+     - 1,695 / 0
      - 0
    * - acf_accept_fm_mux
      - full
@@ -1006,38 +1101,38 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_syn_queue
      - full
-     - d46f477
+     - 0d77478
      - 1,083
-     - 147
+     - 149
      - 0
-     - 539
-     - 5
-     - 570
-     - 10
+     - 171
+     - 8
+     - 416
+     - 13
      - 1,015 / 0
      - 0
    * - acf_block_table
      - full
-     - d46f477
+     - 0d77478
      - 1,176
      - 132
      - 0
-     - 539
+     - 401
      - 6
-     - 571
+     - 471
      - 12
      - 1,067 / 0
      - 0
    * - acf_align_fsm
      - full
-     - d46f477
+     - 0d77478
      - 1,191
      - 128
      - 0
-     - 463
-     - 22
-     - 539
+     - 363
      - 21
+     - 439
+     - 20
      - 1,222 / 0
      - 0
    * - acf_accept_word_mask
@@ -1070,9 +1165,9 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 7,668
      - 924
      - 0
-     - 392
+     - 292
      - 17
-     - 507
+     - 407
      - 15
      - 7,345 / 0
      - 0
@@ -1090,15 +1185,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_fm_read
      - SEG_W 16
-     - 9003b01
-     - 10,002
-     - 1,037
+     - f341c40
+     - 9,973
+     - 1,036
      - 0
-     - 1,328
-     - 14
-     - 1,574
-     - 13
-     - 11,495 / 0
+     - 797
+     - 8
+     - 960
+     - 10
+     - 11,469 / 0
      - 0
    * - acf_lane_read_mux
      - full
@@ -1106,9 +1201,9 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 11,226
      - 1,143
      - 0
-     - 516
+     - 416
      - 30
-     - 556
+     - 456
      - 18
      - 13,433 / 0
      - 0
@@ -1138,15 +1233,15 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 0
    * - acf_fm_bank
      - full
-     - 1941087
-     - 16,259
-     - 2,008
+     - 9eaaae8
+     - 16,248
+     - 2,005
      - 1
-     - 518
-     - 10
-     - 560
-     - 12
-     - 15,702 / 0
+     - 59
+     - 1
+     - 295
+     - 7
+     - 15,691 / 0
      - 0
    * - acf_scrambler
      - WORDS 2
@@ -1175,15 +1270,15 @@ they were folded into acf_row_xor_tree, so they have no row.
 
    * - acf_accept_group
      - LANE_COUNT 2
-     - 1941087
-     - 15,536
-     - 1,796
+     - 0d77478
+     - 15,561
+     - 1,798
      - 0
-     - 541
+     - 443
      - 8
-     - 570
+     - 471
      - 10
-     - 14,983 / 0
+     - 15,006 / 0
      - 0
    * - acf_accept_rank
      - LANE_COUNT 2 and QUEUES 16
@@ -1220,6 +1315,18 @@ they were folded into acf_row_xor_tree, so they have no row.
      - 1,651
      - 9
      - 34,098 / 0
+     - 0
+   * - acf_line_stage
+     - WIDTH 448
+     - 1941087
+     - 29,774
+     - 3,814
+     - 0
+     - 572
+     - 5
+     - 1,397
+     - 7
+     - 29,361 / 0
      - 0
 
 Units whose pins need more die edge than their cells give are placed at a lower
@@ -1260,9 +1367,9 @@ or less. The detailed routers of the units with a low utilization took 6 to
    * - acf_client_rx (IN_WORDS 1)
      - detailed routing
      - first run, on c819191. 7,922 violations at 80% of the first iteration, at 20.0 GB. It was stopped when it left under 1 GB for the rest of the machine, and the kernel's out-of-memory killer ended it
-   * - acf_frame_aligner (OFFSETS 128), acf_line_stage (WIDTH 448)
-     - not run
-     - not reached in the order of size. At these sizes they have 32,215 and 34,111 generic cells (``make pnr-count``)
+   * - acf_frame_aligner (OFFSETS 128)
+     - detailed routing
+     - first run, on 1941087 with the constraint file before the link budgets. Global routing routed 52,987 nets. The detailed router ended its first three iterations with 10,696, 1,845 and 1,194 violations and was at 948 in the fourth, at 14.9 GB, when it was stopped, because the ranking stage's router beside it had left the machine under 1 GB. An earlier run in the same round was stopped at the start of detailed routing for the same reason, with the line stage's router beside it
    * - acf_set_write, MEMS 3 and BANKS 32 (5%)
      - not run
      - moved to the end of the order, because its 8,547 pins need a die as spread as that of the retire scan, whose router ran out of memory. 19,973 generic cells (``make pnr-count``)

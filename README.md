@@ -78,6 +78,7 @@ some lines differently), GNU make, ccache and Python 3 with galois and NumPy.
 | `make synth`, `make synth-flat` | Synthesizes every unit with the RAM macros, times each unit and the top over unit models, or the whole flat hierarchy (about 20.5 GB). Outside CI |
 | `make gls` | X check from reset in Icarus and `rx_clean_w2` in Verilator with unit netlists in `tb_top`. Outside CI |
 | `make pnr [UNIT=...]` | Places and routes units with the OpenROAD flow and prints the layout table. Outside CI |
+| `make pnr-retime UNIT=...` | Times a routed unit again with the present constraints, optionally with a raised input budget (`PNR_INPUT_MAX`) or less time at its link ports (`PNR_LINK_SHIFT`), to show that a path that does not fit fails. Outside CI |
 | `make pnr-count UNIT=...` | Counts the generic gates and pins of one unit at the parameters that `make pnr` gives it, reading its layout wrapper in `syn/` if it has one, the measure of the 40,000-cell limit. `PNR_PARAMS_<unit>=` counts the full size. Outside CI |
 
 ## Results
@@ -103,17 +104,18 @@ figures of the model.
 
 | Check | Target | Result |
 |---|---|---|
-| Every unit mapped for ASAP7 with its RAM macros | `make synth-flat` | every unit mapped on the present RTL; cells, flops and the worst slack of each unit's endpoints in the flat timing are in `doc/signoff.rst`, section Synthesis |
+| Every unit mapped for ASAP7 with its RAM macros | `make synth-flat` | every unit mapped on the RTL of commit 9003b01, not on the present RTL; cells, flops and the worst slack of each unit's endpoints in the flat timing are in `doc/signoff.rst`, section Synthesis |
 | Whole block timed at 3.0 ns, slow corner, before placement | `make synth-flat` | met on the RTL of commit 9003b01 with 174 ps of worst slack and no negative slack over 5,740,720 cells, 524,318 flops and 120 macros. The ten worst register groups: the ranking stage's `rank_accept_cs_q2` (174 ps), the flip-map banks' `older_mask_q` (298), `older_addr_q` (314), `occupancy_q` (396), `newest_mask_q` (433) and `newest_addr_q` (444), the closing store's `entry_q` (488), the ranking stage's `rank_accept_flip_q2` (500), the update path's `core_ctl_deferred` (566) and the syndrome queues' `entry_q` (605). Asynchronous reset pins untimed before placement |
-| Place and route per unit, WC and BC | `make pnr` | 23 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, each on the RTL of commit 1941087 or on earlier RTL whose logic for that unit was proved equal to it, and each with the present constraints or ones that are the same for it, among them acf_lane_read_mux, acf_fm_bank, acf_scrambler (WORDS 2), the flip map's read side acf_fm_read (SEG_W 16), the encoder's parity bank acf_col_acc_bank (COLUMNS 34), the generator's row tree, the decoder lane, the transmit framer and the acceptance group and ranking stages at 2 lanes. The others are listed below |
+| Place and route per unit, WC and BC | `make pnr` | 24 units and submodules routed with every net routed, no DRC violation and non-negative setup and hold slack at both corners, each on the RTL of commit 0d77478 or on earlier RTL whose logic for that unit was proved equal to it, among them acf_lane_read_mux, acf_fm_bank, acf_scrambler (WORDS 2), the flip map's read side acf_fm_read (SEG_W 16), the encoder's parity bank acf_col_acc_bank (COLUMNS 34), the generator's row tree, the decoder lane, the transmit framer, the line stage (WIDTH 448) and the acceptance group and ranking stages at 2 lanes. Every row but the ranking stage's was timed with the present constraints, link budgets included (`doc/signoff.rst`, section Layout). The others are listed below |
 | Gate level | `make gls` | on the netlists of the flat run (RTL commit f1472ea), `rx_clean_w2` (seed 21) passed in `tb_top` with each of the lane (16 instances), flip-map bank (80), flip map, closing store and output merge netlists swapped in alone, 240 checks passed and 5,268 client word cycles checked each time. The X check from reset passed in Icarus for the lane, the first request stage, the closing store, the output merge and the aligner. The 13 small units' rows predate the registered flush and the enables |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Signals between laid-out units with gates on both sides | The flush, the W of the next cycle and the set-memory clears of the decoding core leave registers of their source units, and the layouts time the ends of these paths with 2,400 ps budgets. A structural reading of the generic netlist, made outside the repository, found 21 further groups of signals between laid-out units with gates on both sides or in glue between them. Among them are the flip-map banks' forward outputs into the flip map's read side (about 47 gate levels), the acceptance cycle, whose outputs pass through from its inputs, into the flip-map banks, syndrome queues and closing store, the set memories' read data into the lane read mux, the chain from the syndrome queues through the write routing and the generator buffers into the set memories, the block table, delay line and flip map into the output merge, the output sequencer's read into the flip map, the transmit gearbox's head start into the slot selection, the looped slot stream into the receive client adapter, and the row counts of the encoder and generator into their parity banks. The unit layouts do not bound these paths, and `make synth-flat` times them only before placement. Most of them run between submodules that are laid out apart only because their parent is over 40,000 cells |
-| `make pnr` has not laid out every unit | Twenty-three units and submodules are done, the lane (acf_dec_lane at TAG_W 6) and the transmit framer among them. The detailed routers of acf_set_mem (15.0 GB), acf_close_store (15.4 GB), acf_out_merge (23.9 GB), acf_client_rx (20.0 GB) and acf_retire_scan (10.1 GB) were ended by the kernel's out-of-memory killer with another router beside them, each on its one run on the present RTL. acf_gen_buffer reached detailed routing twice (out of memory at 80% of the first iteration, then stopped at 50% so that the CI run had the machine alone). acf_delay_line did not get through placement in two runs: the power grid could not repair the channels that the macro placer left between its 40 macros, and with the macros stacked by script 97 cells could not be placed. acf_tx_gearbox and acf_slot_select reached detailed routing and were stopped. acf_rx_deframer and the aligner, line stage, set write and acceptance cycle at reduced size were not reached in the order of size. The large routers need the machine alone. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
+| Timing between the separately laid-out units is not bounded everywhere | Signals between units with gates on both sides share the cycle by the link budgets of the architecture document (section Timing between units), and each laid-out unit meets its ends of them (`doc/signoff.rst`, section Layout). The ends on units without a layout are timed nowhere after placement: the acceptance cycle (acf_accept, which must settle its outputs by 2,000 ps from inputs that arrive at 600 to 1,100 ps), the write routing, generator buffers, set memories, closing store, output merge, delay line, transmit gearbox, slot selection and receive client adapter. The layouts assume, and no run checks, a clock tree that balances the units with no allowance for skew, a 100 ps wire between linked units placed side by side, and a driving unit whose outputs hold for the 20 ps that its loads assume. Glue registers and the parents' own logic between them (the column-term tables of the encoder and generator, for example) lie in no layout, and only `make synth-flat` times them, before placement. The reset of each unit leaves the synchronizer through an AND gate in the top level, and the control unit's own reset stage adds another before its registers, so the release of reset is timed in no layout. A structural reading of the elaborated design, made outside the repository, found no other signal with gates on both sides of a unit boundary or in the glue |
+| `make synth` and `make synth-flat` have not run on the present RTL | Their figures, the whole-block timing before placement among them, come from the RTL of commit 9003b01. Later changes moved the flush and the W of the next cycle into registers, added the BEI sum, and moved glue gates between units into the units (the acceptance group and cycle, the write routing, the output sequencer and the registered column-bank controls). The flat run needs about 20.5 GB and the machine alone, and it was not repeated |
+| `make pnr` has not laid out every unit | Twenty-four units and submodules are done, the lane (acf_dec_lane at TAG_W 6), the transmit framer and the line stage (WIDTH 448) among them. The ranking stage's layout with the present constraints was stopped in detailed routing so that the CI run had the machine alone, so its row is from the constraint file before the link budgets. The detailed routers of acf_set_mem (15.0 GB), acf_close_store (15.4 GB), acf_out_merge (23.9 GB), acf_client_rx (20.0 GB) and acf_retire_scan (10.1 GB) were ended by the kernel's out-of-memory killer with another router beside them, each on its one run on the present RTL. acf_gen_buffer reached detailed routing twice (out of memory at 80% of the first iteration, then stopped at 50% so that the CI run had the machine alone). acf_delay_line did not get through placement in two runs: the power grid could not repair the channels that the macro placer left between its 40 macros, and with the macros stacked by script 97 cells could not be placed. acf_tx_gearbox and acf_slot_select reached detailed routing and were stopped. The aligner at OFFSETS 128 reached the fourth iteration of detailed routing with 948 violations at 14.9 GB and was stopped when the ranking stage's router beside it left the machine under 1 GB. acf_rx_deframer and the set write and acceptance cycle at reduced size were not reached. The large routers need the machine alone. `doc/signoff.rst`, section Layout, gives each unit's size, its count and its furthest stage |
 | The acceptance and the 208 queues miss the area aim of 500,000 cells | About 2.59 million cells in `make synth-flat`, or 2.05 million without the 545,024 buffers that the mapping puts on every box input of the ranking stage's 2,312 shared nets, after two attempts (the pipelined acceptance and a rebuilt flip-map bank). The 80 flip-map banks alone are 902,160 cells, and about 8,000 cells a bank is the floor under the specified forwarding rule. Explicit enables add a multiplexer to each enabled flop in this flow, because Yosys infers no clock gates (the output merge grew from 74,351 to 107,705 cells) |
 | `make gls` has not run every large unit at gate level | The set memories, encoder, aligner, syndrome generator and the three acceptance stages have not been swapped into `tb_top`. The set-memory library build reached about 12.6 GB and was stopped, and the others were not started. Icarus did not finish loading the set-memory, encoder or syndrome-generator netlists for the X check. Verilator's `--hierarchical` refuses the testbench's delays with `--timing`, so `make gls` compiles each repeated netlist into a library of its own (`GLS_HIER`). Checkers that read a swapped unit's internal signals are left out of that run. A planted netlist fault (the D input of one window-close flop of acf_iter_sched inverted, `dv/tests/cases/gls_fault_iter_sched.sed`) fails `rx_clean_w2` in `make gls`, and the large-unit runs predate the size parameters and `acf_fm_read`. At full size the set memory, set write and closing store elaborate to the same netlists as before, and the split flip map was shown equivalent by a Yosys equivalence check outside the repository |
 | Closing flips that the closing store cannot take are lost | By the specified rule a closing flip refused by the queues is lost when its closing rank reaches the free entries of the 16-entry store (`dec_core_store_full_w2` loses 12 flips as planned). No other test loses one. A row that holds a stored flip is counted as uncorrectable |
