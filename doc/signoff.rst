@@ -1463,8 +1463,8 @@ Continuous integration
 ======================
 
 A clean clone of main ran ``.ci/run`` with an empty HOME on the 8-core
-machine with nothing heavy beside it, and every check passed in 1,292 s with
-10,039 s of CPU in its steps.
+machine with nothing heavy beside it, and every check passed in 1,567 s with
+12,173 s of CPU in its steps.
 
 .. list-table::
    :header-rows: 1
@@ -1475,31 +1475,31 @@ machine with nothing heavy beside it, and every check passed in 1,292 s with
      - CPU (s)
    * - ``make lint``
      - passed
-     - 191
-     - 169
+     - 174
+     - 151
    * - ``make elab``
      - passed
-     - 272
-     - 277
+     - 267
+     - 274
    * - ``make formal``
-     - 9 proofs passed
-     - 115
-     - 119
+     - 10 proofs passed
+     - 104
+     - 104
    * - ``make test``
-     - 200 tests passed, none known to fail
-     - 1,276
-     - 7,251
+     - 225 tests passed, none known to fail
+     - 1,552
+     - 8,251
    * - ``make mutants``
-     - 29 of 29 killed
-     - 906
-     - 2,217
+     - 30 of 30 killed
+     - 1,157
+     - 3,385
    * - ``make coverage``
-     - 99.9% of 2,835 lines, 99.7% of 782 branches, 44 of 44 cover properties and every bin
-     - 6
-     - 6
+     - 99.9% of 2,914 lines, 99.5% of 810 branches, 48 of 48 cover properties and every bin that is not excluded
+     - 9
+     - 9
 
 ``dv/tests/durations.txt`` holds the CPU seconds of each test of this run. The
 last run on 2 cores (``taskset -c 0,1``, 177 tests) passed in 5,132 s. The
-present list has not been timed on 2 cores. It takes 10,039 s of CPU on 8 cores
+present list has not been timed on 2 cores. It takes 12,173 s of CPU on 8 cores
 against 10,175 s in that run.
 

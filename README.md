@@ -98,7 +98,7 @@ figures of the model.
 | GCC at 256 bytes a frame with `m_gcc` backpressure | `make test` (`gl_gcc_full`) | 5,610 bytes received, 4,802 delivered in order and 808 dropped and counted, as the FIFO model gives | every byte delivered or counted |
 | Line and branch coverage, cover points | `make coverage` | 99.9% of 2,886 line points and 99.5% of 810 branch points, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason. All 48 cover properties and every covergroup bin hit, except six bins of the RX_SRST access scenario, two that the scenario cannot draw and four that its seeds do not draw, which are excluded and listed below | 90%, and the test plan's cover points |
 | Tests | `make test`, `make mutants`, `make formal` | 225 tests passed with none flagged as known, 30 of 30 mutants killed (with one more waived), 10 proofs closed | |
-| CI run from a clean clone, empty HOME | `.ci/run` | lint, elab, formal, test and mutants passed in 1,551 s (26 minutes) with 10,593 s of CPU in their steps, on 8 cores with other jobs beside it. Coverage failed on six empty bins of the new RX_SRST scenario, and passed on the same run's data once they were excluded | about half an hour on 8 cores |
+| CI run from a clean clone, empty HOME | `.ci/run` | lint, elab, formal, test, mutants and coverage passed in 1,567 s (26 minutes) with 12,173 s of CPU in their steps, on 8 cores with nothing heavy beside it | about half an hour on 8 cores |
 
 ### Synthesis, layout and gate level
 
@@ -128,4 +128,4 @@ figures of the model.
 | Some testbench checks are weaker than they look | After `check_ports` the receive model keeps comparing `m_client`, but a later mismatch is printed and not counted. `check_ports` does not fail on expected `m_gcc` bytes still queued at the end of a test. `acf_gcc_rx_fifo_chk` judges the FIFO against its own reset input, not the cycle of the CTRL write, so only the port checks of `rx_meet_gcc_srst` and the reset tests place RX_SRST against the FIFO. The function that decides which transmit frame a register write reaches gives frame 0 for a write completing in c' or c' + 1 after a TX_SRST, where the interface specification gives frame 1. No test writes there, because APB accesses around the release are spaced further apart |
 | The RX_SRST access scenario leaves a STATUS read and a register read under RX_SRST undrawn | `rs_srst_frame_end`, `rs_srst_strobe` and `rs_srst_rst_n` draw no STATUS read at all and no read of another register while RX_SRST is set on their seeds, so four bins of `access_cg` are empty and excluded in `dv/coverage/exclusions.txt`. The scenario's constraints allow both |
 | Line loopback is tested with the PRBS generator and error insertion in one scenario | `tx_loop_prbs_err` switches loopback on and off over both, on one seed and at 1x400G. A change of ERR_GAP or PRBS_GEN_EN during loopback, TX_SRST with the generator and loopback both on, and frame 0 of a reset that starts under loopback are not tested |
-| `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run, with 225 tests, took 10,593 s of CPU in its steps on 8 cores, so it should fit the two-hour limit, but it has not been run. A 2-core run of this round was stopped in its test step by mistake |
+| `.ci/run` on 2 cores has not been timed on the present test list | The last 2-core run, with 177 tests, passed in 5,132 s (86 minutes) with 10,175 s of CPU. The present run, with 225 tests, took 12,173 s of CPU in its steps on 8 cores. Scaled by CPU, a 2-core run would take about 6,100 s, within the two-hour limit but with little margin, and it has not been run |
